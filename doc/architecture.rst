@@ -1,0 +1,243 @@
+===============================================
+Marengo-PSN Architecture
+===============================================
+
+.. sectnum::
+
+Block Structure
+===============
+
+The controller ``mpsn_ctrl`` contains the host ports, the CSR block and four
+identical ring controllers ``mpsn_ring_ctrl``. The ring controllers share
+nothing but the host ports, the completion router, the CSR block and the poll
+timebase. A ring node ``mpsn_node`` contains the ring datapath, the shared
+delineator and the instrument bridge. The packet format, register map and
+port behaviour are given in the interface specification. This document
+describes how the units are built and how they connect.
+
+The controller units and their files are listed below.
+
+======================  ==========================  ================================================
+Unit                    Module                      Function
+======================  ==========================  ================================================
+top                     ``mpsn_ctrl``               host ports, CSR block, four ring controllers
+APB slave               ``mpsn_apb_slave``          decode, descriptor staging, completion FIFO
+CSR block               ``mpsn_csr``                configuration, status views, counters
+host ring queues        ``mpsn_host_router``        request routing by ring, completion routing to hosts
+timebase                ``mpsn_timebase``           poll tick every ``TICK_DIV`` cycles
+ring controller         ``mpsn_ring_ctrl``          engine, transmitter, receiver, recovery of one ring
+transaction engine      ``mpsn_engine``             host queues, tag allocation, tag table, operations
+packet transmitter      ``mpsn_tx``                 slot framing, scrambling, HEC and CRC-16, idle fill
+response receiver       ``mpsn_rx``                 delineation, checks, classification, tag match
+recovery manager        ``mpsn_recovery``           deadlines, quarantine, fail-fast, resynchronization
+delineator              ``mpsn_delin``              16-phase HEC delineation, shared with the node
+======================  ==========================  ================================================
+
+The node units are listed below.
+
+======================  ==========================  ================================================
+Unit                    Module                      Function
+======================  ==========================  ================================================
+top                     ``mpsn_node``               reset synchronizers, ring side, bridge
+ring datapath           ``mpsn_node_ring``          forwarding, conversion, decision, insertion
+node-local registers    ``mpsn_node_regs``          registers with address bit 15 set, counters
+instrument bridge       ``mpsn_node_bridge``        crossing, bridge timeout, abort, instrument port
+======================  ==========================  ================================================
+
+Common wrappers sit in ``rtl/common``: the synchronizer ``mpsn_cdc_sync``,
+the reset synchronizer ``mpsn_rst_sync``, the handshake crossing
+``mpsn_cdc_handshake``, the flop FIFO ``mpsn_fifo``, the RAMs
+``mpsn_ram_1p`` and ``mpsn_ram_1r1w`` and the clock gate
+``mpsn_clock_gate``.
+
+Ring Controller
+===============
+
+Engine and transmitter
+----------------------
+
+The engine owns the tag table and is its only writer. It selects the next
+packet to send, in the order retransmission, due poll read, new phase in tag
+allocation order, and offers it to the transmitter with the plain payload.
+The transmitter takes at most one packet per slot and adds flush idles and
+the idle minimum ahead of the engine's offer. The interface is given below.
+
+==================  =====  ==============  =========================================
+Signal              Dir    Type            Meaning
+==================  =====  ==============  =========================================
+``pkt_valid``       e->t   logic           a packet is offered
+``pkt``             e->t   ``pkt_t``       header and plain payload
+``pkt_ready``       t->e   logic           taken in this cycle, at a slot start
+``flush``           r->t   logic           pulse, send ``flush_len`` idle packets
+``flush_busy``      t->r   logic           a flush is in progress
+==================  =====  ==============  =========================================
+
+The transmitter sends one packet every 16 cycles. It registers the offered
+packet at the slot start, computes the scrambling key and CRC-16 seed from
+the header, and emits one byte per cycle, inserting the HEC at byte 5 and
+the CRC-16 at bytes 14 and 15.
+
+Receiver and engine
+-------------------
+
+The receiver delineates the stream with ``mpsn_delin``, checks the HEC and
+the CRC-16, descrambles the payload and compares each FINAL response with
+the entry of its tag in ``tag_view`` (type ``tag_view_t``), which the engine
+exports as registers. It passes to the engine only packets that pass both
+checks and match: a FINAL response of a waiting tag (``RxFinal``), a
+broadcast acknowledgement (``RxAck``), an unserved request of a waiting tag
+(``RxUnserved``) and a returned broadcast (``RxBroadcast``). It counts the
+rest as stale. The engine checks every event again against the tag state in
+the cycle it applies it, so an event for a tag that ended in the same cycle
+is dropped and counted as stale.
+
+==================  =====  ==================  =====================================
+Signal              Dir    Type                Meaning
+==================  =====  ==================  =====================================
+``tag_view``        e->r   ``tag_view_t[16]``  state and header fields of each tag
+``evt_valid``       r->e   logic               one event
+``evt``             r->e   ``rx_evt_t``        kind, header, status and data
+``state``           r->*   ``delin_state_e``   delineation state
+==================  =====  ==================  =====================================
+
+Engine and recovery manager
+---------------------------
+
+The recovery manager keeps the attempt deadlines and quarantine timers of the
+16 tags, the fail-fast counters of the 64 nodes and the resynchronization
+state of the ring. It reports events to the engine, which applies them to
+the tag table. A response accepted in the same cycle as the last deadline of
+its tag completes the phase with the response.
+
+=========================  =====  ===============  ===========================================
+Signal                     Dir    Type             Meaning
+=========================  =====  ===============  ===========================================
+``alloc_valid``, ``alloc_tag``  e->r  logic, tag   a phase started on this tag, time t0
+``end_valid``, ``end_tag``      e->r  logic, tag   the phase of this tag ended
+``end_quarantine``         e->r   logic            the ended tag must be quarantined
+``deadline_valid``         r->e   logic            an attempt deadline of a waiting tag passed
+``deadline_tag``           r->e   tag              its tag
+``deadline_last``          r->e   logic            it is the last deadline, t0 + (R+1) x T
+``release_valid``          r->e   logic            a quarantine ended
+``release_tag``            r->e   tag              its tag, free again
+``result_valid``           e->r   logic            a unicast phase ended
+``result_node``            e->r   node             its node
+``result_timeout``         e->r   logic            it ended with ``TIMEOUT``
+``failed``                 r->e   logic[64]        failed node bitmap
+``ring_up``                r->e   logic            tags may be allocated
+``ring_down``              r->e   logic            new requests end ``RING_DOWN``
+=========================  =====  ===============  ===========================================
+
+At most one of ``deadline_valid`` and ``release_valid`` is raised per cycle,
+and a deadline is raised only for a tag that the recovery manager holds as
+waiting. The engine raises ``end_valid`` for every tag whose phase ends,
+whatever the cause, in the cycle the tag leaves the waiting state.
+
+Ring controller ports
+---------------------
+
+The ports of ``mpsn_ring_ctrl`` are listed below.
+
+===================  =====  =========================  =========================================
+Port                 Dir    Type                       Meaning
+===================  =====  =========================  =========================================
+``clk_i``, ``rst_ni``  in   logic                      core clock and synchronized reset
+``cfg_i``            in     ``ring_cfg_t``             configuration from the CSR block
+``tick_i``           in     logic                      poll timebase tick
+``resync_i``         in     logic                      pulse, resynchronize this ring
+``failed_clear_i``   in     logic[64]                  pulse per node, clear the failed mark
+``host_reset_i``     in     logic[3]                   a host port is in reset, release its reservations
+``req_valid_i``      in     logic[3]                   request of each host for this ring
+``req_i``            in     ``host_req_t[3]``          the requests
+``req_ready_o``      out    logic[3]                   the host's ring queue takes the request
+``cpl_valid_o``      out    logic                      a completion
+``cpl_o``            out    ``host_cpl_t``             the completion
+``cpl_ready_i``      in     logic                      the completion router takes it
+``status_o``         out    ``ring_status_t``          status for the CSR views
+``events_o``         out    ``ring_events_t``          one-cycle counter events
+``tx_data_o``        out    byte                       ring transmit byte
+``rx_data_i``        in     byte                       ring receive byte
+===================  =====  =========================  =========================================
+
+Host ring queues hold eight requests per host and ring. The engine reads
+the first four entries of each queue as its admission window.
+
+Ring Node
+=========
+
+Ring datapath
+-------------
+
+The ring passes through two registers. The first stage holds the incoming
+byte and its byte index from the delineator, the second drives
+``ring_data_o``. Conversion of byte 0 and of the HEC, and the payload rewrite
+with its CRC-16 correction, act between the two stages. The decision of the
+payload is registered at byte 6 from the header fields, the queue entries and
+the records, which are all known by then.
+
+Node datapath and bridge
+------------------------
+
+The ring datapath hands queued accesses to the bridge and receives their
+results with the interface below.
+
+===============  =====  =================  ==========================================
+Signal           Dir    Type               Meaning
+===============  =====  =================  ==========================================
+``req_valid``    n->b   logic              an access is offered
+``req``          n->b   ``bridge_req_t``   op, instrument address, ``word0``, ``word1``
+``req_ready``    b->n   logic              taken
+``rsp_valid``    b->n   logic              one-cycle pulse, the access ended
+``rsp``          b->n   ``bridge_rsp_t``   code, side-effect flag, data
+``timeout``      n->b   logic[16]          bridge timeout in core cycles
+``stalled``      b->n   logic              an abort is raised and not confirmed
+``inst_reset``   b->n   logic              the instrument domain is in reset
+===============  =====  =================  ==========================================
+
+The bridge takes one access at a time. Its response code is ``OK``,
+``CAS_MISMATCH``, ``BRIDGE_TIMEOUT`` or ``INST_RESET``.
+
+Delineator
+==========
+
+``mpsn_delin`` is used by the controller receiver and by every node. Its
+ports are listed below.
+
+===================  =====  ==================  ================================================
+Port                 Dir    Type                Meaning
+===================  =====  ==================  ================================================
+``clk_i``, ``rst_ni``  in   logic               core clock and reset
+``data_i``           in     byte                the ring byte of this cycle
+``alpha_i``          in     logic[4]            ALPHA, 0 taken as 1
+``delta_i``          in     logic[4]            DELTA, 0 taken as 1
+``state_o``          out    ``delin_state_e``   HUNT, PRESYNC or SYNC
+``byte_index_o``     out    ``phase_t``         index in its packet of the byte on ``data_i``, valid in SYNC
+``hdr_valid_o``      out    logic               one-cycle pulse, the header at the locked phase was checked
+``hdr_good_o``       out    logic               its verdict, valid with ``hdr_valid_o``
+``last_good_o``      out    logic               the last header at the locked phase was good
+``lock_moved_o``     out    logic               pulse, the lock moved to another phase
+``sync_lost_o``      out    logic               pulse, SYNC was left
+===================  =====  ==================  ================================================
+
+``hdr_valid_o`` is raised in the cycle in which byte 6 of the locked packet
+is on ``data_i``, one cycle after its HEC byte. The delineator keeps the last
+five bytes in a shift register and checks the header ending at every byte,
+so each byte phase is checked once every 16 cycles.
+
+Budgets
+=======
+
+The budgets of the plan are recomputed below for the design as built.
+
+=====================================  ============================================================
+Item                                   Figure
+=====================================  ============================================================
+slot rate per ring                     450 MHz / 16 = 28.1 M packets/s
+write target                           20 M/s per ring = 71 % of slots, below the 26.4 M/s left after the idle minimum of one in 16
+round trip, 64 nodes                   128 forwarding + 16 request + node access + 16 response + controller, about 240 cycles unloaded, 280 cycles (0.62 us) at 20 M/s
+tag limit                              16 tags in flight / 0.62 us = 25.7 M/s
+attempt time default                   4096 cycles (9.1 us), above 64 x 18 cycles of loaded ring plus the bridge timeout and insertion limit of 1024 cycles each
+quarantine default                     4096 cycles, the longest life of a response
+resynchronization                      first good header within 21 bytes, then DELTA-1 more at 16 bytes = 101 bytes, below 112
+logic per stage                        one 32-bit add or one 6-byte CRC per 2.22 ns
+=====================================  ============================================================

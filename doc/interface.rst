@@ -1,0 +1,746 @@
+===============================================
+Marengo-PSN Interface Specification
+===============================================
+
+.. sectnum::
+
+Design
+======
+
+Marengo-PSN connects a management core and a JTAG port to up to 256
+instrument nodes on the electronic die of a silicon-photonics engine. The
+controller ``mpsn_ctrl`` drives four byte-wide unidirectional rings. Each
+ring leaves the controller transmit port, passes through up to 64 ring nodes
+``mpsn_node`` in order of their position and returns to the controller
+receive port. A node forwards every byte with a latency of two core cycles,
+converts requests addressed to it into responses in place and inserts late
+responses at packet boundaries. Behind every node an instrument bridge
+crosses to the instrument register clock of that node.
+
+Three hosts issue requests: the APB slave (host 0), the TAP (host 1) and the
+command-list sequencer (host 2). Every request ends with exactly one
+completion record. Requests are protected end to end by a header check, a
+payload CRC, attempt deadlines, retransmission and a per-node record of the
+last request of each host, so a retransmitted write is never applied twice.
+
+The clock domains are given in the table below.
+
+============  =============  ==============  ==================================
+Domain        Clock          Frequency       Contents
+============  =============  ==============  ==================================
+core          ``clk_i``      450 MHz         controller, ring links, node ring side
+TAP           ``tck_i``      up to 50 MHz    TAP controller, packet data register
+instrument    ``inst_clk_i`` 112.5 MHz       instrument side of one node's bridge
+============  =============  ==============  ==================================
+
+Every node takes the core clock of its ring from the SoC clock tree, so each
+ring hop is a register-to-register transfer in one clock domain. The
+instrument clocks are asynchronous to the core clock and to each other.
+
+Ports
+=====
+
+Controller
+----------
+
+The ports of ``mpsn_ctrl`` are listed below. All core-domain inputs are
+sampled and all outputs are driven on the rising edge of ``clk_i``.
+
+==================  =====  ======  ==========================================
+Port                Dir    Width   Function
+==================  =====  ======  ==========================================
+``clk_i``           in     1       core clock
+``rst_ni``          in     1       core reset, active low, asynchronous
+``paddr_i``         in     32      APB4 address
+``psel_i``          in     1       APB4 select
+``penable_i``       in     1       APB4 enable
+``pwrite_i``        in     1       APB4 write
+``pwdata_i``        in     32      APB4 write data
+``pstrb_i``         in     4       APB4 write strobes
+``pprot_i``         in     3       APB4 protection, ignored
+``prdata_o``        out    32      APB4 read data
+``pready_o``        out    1       APB4 ready
+``pslverr_o``       out    1       APB4 slave error
+``tck_i``           in     1       JTAG test clock
+``trst_ni``         in     1       JTAG reset, active low, asynchronous
+``tms_i``           in     1       JTAG mode select
+``tdi_i``           in     1       JTAG data in
+``tdo_o``           out    1       JTAG data out, changes on the falling edge
+``tdo_en_o``        out    1       JTAG data out enable
+``ring_tx_data_o``  out    4 x 8   transmit byte of each ring
+``ring_rx_data_i``  in     4 x 8   receive byte of each ring
+``irq_o``           out    1       level interrupt
+==================  =====  ======  ==========================================
+
+The build parameters of ``mpsn_ctrl`` are listed below.
+
+================  =======  ===================================================
+Parameter         Default  Function
+================  =======  ===================================================
+``TapEnable``     1        the TAP is built
+``SeqEnable``     1        the command-list sequencer is built
+``BcastEnable``   1        broadcast writes are built
+================  =======  ===================================================
+
+A reduced build keeps every port. A TAP left out drives ``tdo_o`` and
+``tdo_en_o`` low. A request for a feature that is left out ends with the code
+``UNSUPPORTED`` and produces no ring traffic. The register ``BUILD`` reports
+the features present.
+
+Ring node
+---------
+
+The ports of ``mpsn_node`` are listed below. The instrument port belongs to
+the instrument domain and every other port to the core domain.
+
+========================  =====  ======  =====================================
+Port                      Dir    Width   Function
+========================  =====  ======  =====================================
+``clk_i``                 in     1       core clock
+``rst_ni``                in     1       ring-side reset, active low, asynchronous
+``node_id_i``             in     6       node address strap, static
+``ring_data_i``           in     8       ring byte from the upstream neighbour
+``ring_data_o``           out    8       ring byte to the downstream neighbour
+``inst_clk_i``            in     1       instrument register clock
+``inst_rst_ni``           in     1       instrument reset, active low, asynchronous
+``inst_req_o``            out    1       instrument access request
+``inst_write_o``          out    1       access is a write
+``inst_addr_o``           out    15      instrument register address
+``inst_wdata_o``          out    32      write data
+``inst_ack_i``            in     1       access completes in this cycle
+``inst_rdata_i``          in     32      read data, valid with ``inst_ack_i``
+``inst_side_effect_i``    in     1       the read had a side effect, valid with ``inst_ack_i``
+========================  =====  ======  =====================================
+
+The instrument port uses a request and acknowledge handshake on
+``inst_clk_i``. The node holds ``inst_req_o`` and the address, write flag and
+write data stable from the cycle the request is raised until the cycle in
+which ``inst_ack_i`` is high, and that cycle completes the access. The next
+request can be raised in the following cycle. A read returns
+``inst_rdata_i`` and ``inst_side_effect_i`` in its acknowledge cycle. The
+side-effect flag is set by registers whose read changes their state, such as
+clear-on-read status. An instrument can hold ``inst_ack_i`` low for any
+number of cycles.
+
+Packet Format
+=============
+
+Layout
+------
+
+Every packet is 16 bytes long and packets follow each other with no gap.
+Byte 0 of a packet is sent first, and within a multi-byte field the most
+significant byte is sent first. The layout is given below.
+
+=======  ========================================================
+Bytes    Content
+=======  ========================================================
+0 to 4   header (type ``hdr_t``)
+5        HEC
+6 to 13  payload, scrambled
+14, 15   CRC-16, most significant byte in byte 14
+=======  ========================================================
+
+The header fields are listed below, from the most significant bit of byte 0.
+
+==========  =====  =======  ==================================================
+Field       Bits   Byte     Meaning
+==========  =====  =======  ==================================================
+kind        2      0[7:6]   0 idle, 1 request, 2 response, 3 broadcast
+node        6      0[5:0]   target node, or group number of a broadcast
+tag         4      1[7:4]   controller tag of the transaction
+host        2      1[3:2]   0 APB, 1 TAP, 2 sequencer
+op          2      1[1:0]   0 read, 1 write, 2 compare-and-write, 3 sync
+retry       1      2[7]     set on every retransmission
+seq         7      2[6:0]   sequence number of the host and node pair
+addr        16     3, 4     register address, bit 15 set selects node-local
+==========  =====  =======  ==================================================
+
+A request payload holds ``word0`` in bytes 6 to 9 and ``word1`` in bytes 10
+to 13. A write carries its data in ``word0`` and zero in ``word1``. A
+compare-and-write carries the expected value in ``word0`` and the new value
+in ``word1``. A read carries zero in both words. A sync op carries zero in
+both words and uses the header fields described in the section on the node
+record.
+
+A response payload holds the fields below.
+
+=======  =========  ===========================================================
+Byte     Field      Meaning
+=======  =========  ===========================================================
+6[7]     final      0 PENDING, 1 FINAL
+6[6:3]   code       node status code
+6[2]     effect     the read had a side effect
+6[1]     replay     the answer was taken from the node's cache
+6[0]     reserved   zero
+7        info       zero
+8 to 11  data       read data, current value or record
+12, 13   reserved   zero
+=======  =========  ===========================================================
+
+The node status codes are listed below.
+
+=====  ==================  ===================================================
+Code   Name                Meaning
+=====  ==================  ===================================================
+0      ``OK``              done, read data or old value in ``data``
+1      ``CAS_MISMATCH``    compare failed, not written, current value in ``data``
+2      ``BUSY``            host's queue entry holds another sequence number, not applied
+3      ``STALLED``         bridge stalled on an unconfirmed abort, not applied
+4      ``BRIDGE_TIMEOUT``  instrument clock did not answer, not applied
+5      ``INST_RESET``      instrument domain in reset, not applied
+6      ``NO_RECORD``       retry without a record, not applied
+7      ``BAD_REG``         node-local register missing or read-only, not applied
+=====  ==================  ===================================================
+
+An idle packet has kind idle, every other header bit zero and a zero
+payload before scrambling. Its 16 bytes are fixed (vector V1 below).
+
+Header Error Control
+--------------------
+
+The HEC is the CRC-8 of header bytes 0 to 4 with generator x^8+x^2+x+1,
+initial value zero, most significant bit first and no reflection, with
+01010101 added (XOR) before insertion. A header is good when its received
+HEC equals the value computed from its received bytes 0 to 4. Header errors
+are detected and never corrected.
+
+When a node changes the kind of a request to response it flips bits 7 and 6
+of byte 0. It then adds the constant 0x5F, the CRC-8 of the bytes C0 00 00 00
+00, to the HEC as that byte passes, so a header that was good stays good and
+a header that was corrupted stays bad.
+
+Payload Scrambling and CRC-16
+-----------------------------
+
+The CRC-16 uses the polynomial x^16+x^12+x^5+1 with initial value FFFF, most
+significant bit first, no reflection and no final XOR. It runs over header
+bytes 0 to 4, with the two kind bits of byte 0 taken as zero, and then over
+payload bytes 6 to 13 as they are sent on the ring. The kind change of a
+node therefore leaves the CRC-16 unchanged, and a corrupted header address
+is caught by the CRC-16 even where the HEC misses it.
+
+The payload is scrambled so that repeated register data cannot form good
+headers at a false byte phase. The CRC-16 state after header byte 4 is the
+seed of a 16-bit Fibonacci shift register with taps x^16+x^14+x^13+x^11+1.
+Each step outputs bit 15 of the state and shifts in the XOR of bits 15, 13,
+12 and 10. The first 64 output bits, most significant bit of byte 6 first,
+are added (XOR) to the payload. The functions ``hec_of``, ``crc16_hdr``,
+``scramble_key`` and ``crc16_payload`` of ``mpsn_pkg`` compute these values.
+
+A node that rewrites payload bytes in place adds the CRC of the change to the
+received CRC-16 instead of computing a fresh one. A request whose payload
+arrived corrupted therefore leaves as a response that also fails its check.
+A response that a node builds from nothing gets fresh check bytes.
+
+Worked Vectors
+--------------
+
+The vectors below were computed by an independent implementation of the
+rules above and are given in wire order. They are used by the package test.
+
+====  ===================================================  ===============================================
+ID    Packet                                               Bytes 0 to 15
+====  ===================================================  ===============================================
+V1    idle                                                 00 00 00 00 00 55 11 0C FC C7 71 0F 1C A8 A4 3F
+V2    write, node 5, tag 3, host 0, seq 5, addr 0010,      45 31 05 00 10 7F 83 F3 36 75 E1 E9 54 2C 5D 8E
+      data 12345678
+V3    V2 converted by node 5 to PENDING                    85 31 05 00 10 20 91 C7 60 0D E1 E9 54 2C 95 09
+V4    FINAL OK response to V2                              85 31 05 00 10 20 11 C7 60 0D E1 E9 54 2C 68 88
+V5    FINAL OK read response, node 63, tag 15, host 1,     BF F4 FF 80 00 62 79 5C 37 A9 B8 54 20 D0 A3 D3
+      retry, seq 127, addr 8000, data CAFEF00D
+V6    broadcast write, group 2, tag 7, host 2, seq 9,      C2 79 09 01 23 9C 5D 2C CE BF 75 66 A7 1D E5 DA
+      addr 0123, data 0000ABCD
+V7    compare-and-write, node 9, tag 0, host 0, seq 33,    49 02 21 00 42 2B 8D 68 7E 95 A0 0A 21 26 9C 26
+      addr 0042, expected 10, new 11
+====  ===================================================  ===============================================
+
+In a stream of idle packets only byte phase 0 holds a good header.
+
+Delineation
+===========
+
+The controller receiver and every node find packet boundaries from the HEC
+alone, with the state machine of the reference (Hadjiahmad, *An ATM Switch
+Using Starburst Packet Switch Fabric*, section 1.2.1) applied to all 16 byte
+phases in parallel. A byte phase is the position of a byte modulo 16. At
+every byte the delineator checks whether the six bytes ending there form a
+good header, and records the result for that phase.
+
+Each phase keeps a count of consecutive good headers, saturating at 15, which
+a bad header at that phase clears. The state and the locked phase follow the
+rules below.
+
+* HUNT: no phase has a good header in its last check. PRESYNC: some phase
+  has at least one good header and no phase is locked.
+* The delineator enters SYNC on the first phase whose count reaches DELTA,
+  with the first good header counted. Where two phases reach DELTA in one
+  cycle the earlier byte wins.
+* In SYNC the locked phase keeps a count of consecutive bad headers. At
+  ALPHA bad headers the delineator returns to HUNT (or PRESYNC), the
+  counts of the other phases kept.
+* In SYNC, when the locked phase has two or more consecutive bad headers and
+  another phase has a count of at least DELTA, the lock moves to that phase.
+  A single header error never moves the lock.
+* The counts of every phase keep running in every state.
+
+ALPHA and DELTA come from registers with defaults 7 and 6 and a range of 1
+to 15. After a garbage burst or a dropped or duplicated byte ends, the
+receiver is back in SYNC within DELTA+1 packet times (112 bytes at the
+defaults) when the ring carries packets with varying headers.
+
+A node forwards every byte in every state. It converts and answers requests
+only in SYNC, and inserts a packet only while the last header at the locked
+phase was good.
+
+Host Requests and Completions
+=============================
+
+Operations
+----------
+
+A host request (type ``host_req_t``) names one of the operations below, a
+ring, a node or group, a register address and the data, mask and poll
+fields.
+
+=============  ===========================================================  =========
+Operation      Action                                                       Data back
+=============  ===========================================================  =========
+read           one read packet                                              yes
+write          one write packet                                             no
+rmw            read, then compare-and-write of (old & ~mask) | (data & mask)   yes
+poll           reads every interval until (value & mask) = data or timeout  yes
+broadcast      one write to every member of a group                         yes
+reserve        exclusive access to one node for this host                   no
+release        ends this host's reservation of one node                     no
+=============  ===========================================================  =========
+
+An rmw whose compare-and-write finds the register changed merges the current
+value returned by the node with the host data and mask again and sends a new
+compare-and-write, up to ``RMW_LIMIT`` compare-and-writes in all, after which
+it ends with ``CONFLICT``. The data returned is the value written. A poll
+returns the last value read. A broadcast returns the number of
+acknowledgements in ``data``, and the node bitmap of its acknowledgements
+stays readable in ``BCAST_MAP``.
+
+Poll interval and timeout are counted in ticks of a shared timebase,
+``TICK_DIV`` core cycles each (1 us at the default). The first read is sent
+at once. A further read is sent one interval after the previous read
+completed. The timeout is a timer of its own, started when the poll is
+accepted by the engine, and fires on the first tick at which the programmed
+number of ticks has passed, so a poll ends with ``POLL_TIMEOUT`` no earlier
+than programmed and no later than one tick after that. A read in flight when
+the timeout fires is abandoned and its tag quarantined.
+
+Completion codes
+----------------
+
+Every request ends with exactly one completion record (type
+``host_cpl_t``) holding the host, ring, ticket, code and data. The codes are
+listed below.
+
+=====  =================  =====================================================
+Code   Name               Meaning
+=====  =================  =====================================================
+0      ``OK``             done
+1      ``CONFLICT``       rmw found the register changed ``RMW_LIMIT`` times, not written
+2      ``TIMEOUT``        no final answer within the retry budget, outcome unknown
+3      ``NOT_SENT``       last deadline passed before the first transmission, not applied
+4      ``BUSY``           node answered ``BUSY`` or ``STALLED``, not applied
+5      ``BRIDGE_TIMEOUT`` node answered ``BRIDGE_TIMEOUT``, not applied
+6      ``INST_RESET``     node answered ``INST_RESET``, not applied
+7      ``NO_RECORD``      node answered ``NO_RECORD``, outcome unknown
+8      ``BAD_REG``        node answered ``BAD_REG``, not applied
+9      ``RESERVED``       node reserved by another host, not sent
+10     ``NODE_FAILED``    node marked failed, not sent
+11     ``RING_DOWN``      ring down, not sent
+12     ``POLL_TIMEOUT``   poll did not match before its timeout
+13     ``PARTIAL``        broadcast ended with fewer acknowledgements than expected
+14     ``UNSUPPORTED``    operation invalid or not built, not sent
+15     ``CORE_RESET``     TAP request ended by a core reset
+=====  =================  =====================================================
+
+``TIMEOUT`` and ``NO_RECORD`` are the only codes that leave the outcome of a
+write open. Software reads the node's record registers (``RECORD``) to learn
+the last sequence number the node received and whether it completed.
+
+Retry budget
+------------
+
+A packet phase is one read, write, compare-and-write, sync or broadcast
+packet of a transaction. Each phase starts when its tag is allocated at time
+t0. Attempt k (k = 1 to R) is retransmitted at t0 + k x T when no final
+answer has been accepted, and the phase ends with its failure code at
+t0 + (R+1) x T, where T is ``ATTEMPT_TIME`` and R is ``RETRY_LIMIT``. The
+completion is presented to its host within 8 cycles of the end of the phase.
+The budgets per operation are listed below, each increased by one phase when
+the host and node pair must be synchronized first.
+
+=============  ============================================================
+Operation      Budget
+=============  ============================================================
+read, write    one phase
+rmw            one read phase and up to ``RMW_LIMIT`` compare-and-write phases
+poll           until its timeout plus one tick, each read one phase
+broadcast      one phase, plus the synchronization of every node of the ring before the host's first broadcast
+reserve        until no other host's tag names the node, see below
+=============  ============================================================
+
+A request waits in its host's ring queue before its tag is allocated, and
+that time is not part of its budget.
+
+An unserved request (one that returns to the controller with kind request) is
+retransmitted at once, without waiting for its deadline, and does not count
+as an attempt.
+
+Node Behaviour
+==============
+
+Conversion
+----------
+
+A node in SYNC converts a packet whose byte 0 holds kind request and its own
+address into a response as byte 0 passes, before the HEC is known. When the
+HEC turns out good, the node decides the payload by the rules below, in
+order, for a request from host h with sequence number s.
+
+#. op sync: FINAL ``OK`` with the host's record in ``data`` (see below).
+#. The queue entry of host h holds sequence number s: PENDING.
+#. Retry flag set and no record for host h: FINAL ``NO_RECORD``.
+#. Retry flag set and the record of host h holds s and is done: FINAL from the
+   cached response, with the replay flag set.
+#. Node-local register: FINAL at once.
+#. The queue entry of host h holds another request: FINAL ``BUSY``.
+#. The instrument domain is in reset: FINAL ``INST_RESET``.
+#. The bridge is stalled: FINAL ``STALLED``.
+#. Otherwise: PENDING, and the request is queued in the entry of host h.
+
+When the HEC is bad the payload passes unchanged. Every effect of the rules
+above (queueing, record update, register write) takes place only when the
+request payload CRC-16, known at byte 15, is good. Otherwise the response
+leaves with a bad CRC-16, nothing changes in the node, and the controller
+retransmits.
+
+The record
+----------
+
+The node keeps a record for each host: a valid flag, the sequence number of
+the last request from that host whose checks were good, a done flag and the
+cached final response (code, effect flag and data). A request that passes its
+checks and is not a sync op sets the record to its sequence number. The
+done flag is set with the cached response when the request reaches a final
+answer by rules 4, 5 or by completion of its queued access, and is clear
+after rules 3, 6, 7, 8 and 9. A record therefore never keeps an old sequence
+number across a run of requests that were not done.
+
+A sync op carries the controller's proposed sequence number in ``seq`` and
+its proposed broadcast sequence number in ``addr[6:0]``. When the host's
+record is not valid the node makes it valid with the proposed number and the
+done flag clear. The response carries the record as it stands after that in
+``data`` (type ``sync_record_t``): bit 8 valid, bit 7 done, bits 6 to 0 the
+sequence number. The sync op sets the host's broadcast record to the
+proposed broadcast number with the applied flag clear. It does not change
+the cached response. The controller continues the pair with the number after
+the one returned.
+
+After a reset of the ring side every record is invalid, so a retry that
+arrives before a sync op is answered ``NO_RECORD``, because the node cannot
+tell whether its first attempt was applied.
+
+Queue and insertion
+-------------------
+
+Each host has one queue entry in the node. The bridge serves the entries
+one access at a time, oldest first. When an access completes the node sets
+the record done with the response and inserts a FINAL response, built with
+fresh check bytes, at the next packet boundary at the locked phase.
+
+A packet that arrives while a response is being inserted enters the 16-byte
+insertion buffer, which adds 16 cycles to the forwarding latency of every
+later byte. The buffer drains by dropping the next idle packet or PENDING
+response that reaches it, which restores the two-cycle path. While the buffer
+is occupied the node inserts nothing more. A response not inserted within
+``INSERT_LIMIT`` cycles of completing is dropped from the insertion path but
+stays in the record, so a retry is answered from the cache.
+
+Broadcast
+---------
+
+A broadcast packet passes every node unchanged. A node in SYNC that finds
+its HEC and CRC-16 good records the host and sequence number in its broadcast
+record for that host, member or not. A node is a member of group g (g below
+32) when bit g of ``GROUP_MASK`` is set. The rules are:
+
+#. Retry flag set and no broadcast record for the host: no action, and an
+   acknowledgement with code ``NO_RECORD`` is inserted by a member.
+#. The broadcast record holds s and is applied: the acknowledgement is
+   inserted again and the write is not repeated.
+#. Otherwise a member with a free queue entry for the host queues the write,
+   marks the record applied when it completes and inserts an
+   acknowledgement. A member whose entry is busy and every non-member record
+   s as not applied.
+
+An acknowledgement is a FINAL response whose header is that of the broadcast
+with kind response and the node field set to the node's own address.
+
+Node-local registers
+--------------------
+
+Registers with address bit 15 set are answered in place by the node. Reads
+and writes are 32 bits. A write to a read-only or missing register, and any
+access to a missing register, is answered ``BAD_REG``. A compare-and-write
+to a writable register compares and writes like an instrument register.
+
+==========  ==================  ======  ===========  ===========================================
+Address     Name                Access  Reset        Fields
+==========  ==================  ======  ===========  ===========================================
+0x8000      ``NODE_INFO``       RO      see fields   [5:0] node address, [15:8] version 1
+0x8001      ``GROUP_MASK``      RW      0            bit g: member of group g
+0x8002      ``DELIN``           RW      0x0000_0607  [3:0] ALPHA, [11:8] DELTA, 0 taken as 1
+0x8003      ``BRIDGE_TIMEOUT``  RW      0x0000_0400  [15:0] core cycles, 0 taken as 1
+0x8004      ``INSERT_LIMIT``    RW      0x0000_0400  [15:0] core cycles
+0x8005      ``HEC_ERRORS``      RO      0            [15:0] bad headers at the locked phase, saturating
+0x8006      ``CRC_ERRORS``      RO      0            [15:0] own requests with bad CRC-16, saturating
+0x8007      ``INSERT_DROPS``    RO      0            [15:0] responses dropped by the insertion limit
+0x8008      ``NODE_STATUS``     RO      0            [1:0] delineation state, [4] stalled, [5] instrument in reset, [10:8] busy queue entries
+0x8010+h    ``RECORD[h]``       RO      0            [8] valid, [7] done, [6:0] sequence number
+0x8014+h    ``BCAST_RECORD[h]`` RO      0            [8] valid, [7] applied, [6:0] sequence number
+==========  ==================  ======  ===========  ===========================================
+
+Instrument Bridge
+=================
+
+The ring side hands a queued access to the instrument side through a toggle
+handshake crossing with the request held stable. The instrument side runs a
+read, a write, or a compare-and-write as a read followed in the next cycle by
+a write when the value read equals ``word0``, with no other access between
+them. A compare-and-write that finds another value ends with
+``CAS_MISMATCH`` and the value read.
+
+The bridge timeout is counted on the core clock from the hand-over. When it
+expires the ring side raises an abort. The instrument side gives the abort
+priority over an access it has not yet raised on ``inst_req_o``, and an access
+already raised completes normally. The queued request then ends with
+``BRIDGE_TIMEOUT`` when the abort was confirmed before the access was raised,
+and with the access's own result otherwise, so ``BRIDGE_TIMEOUT`` always
+means not applied. Until that outcome has crossed back the bridge is stalled.
+A retry of the stalled request is answered PENDING by rule 2, never
+``STALLED``.
+
+Controller Behaviour
+====================
+
+Tags and sequence numbers
+-------------------------
+
+Each ring has 16 tags. A request receives a tag only when it can be sent:
+its host has no other tag naming the same node on that ring, its node is not
+reserved by another host, not failed, and the ring is up. Reservation,
+failure and ring-down checks are made when the tag would be allocated, and a
+request that fails them completes at once with ``RESERVED``,
+``NODE_FAILED`` or ``RING_DOWN``. The engine looks at the first four entries
+of each host's ring queue and takes, round robin over the hosts, the oldest
+entry whose node is free for that host and that no older entry in the window
+names.
+
+The engine keeps a 7-bit sequence number for each host and node and a 7-bit
+broadcast sequence number for each host on each ring. After a reset of the
+controller every pair is unsynchronized. Before the first request to an
+unsynchronized pair the engine sends a sync op. A pair becomes
+unsynchronized again when firmware clears the node's failed mark or the node
+answers ``NO_RECORD``. A host's first broadcast on a ring waits until every
+node of that ring (``NODE_COUNT``) is synchronized for that host or failed.
+
+Matching
+--------
+
+A FINAL response is accepted only if its tag is waiting and the node, host,
+sequence number, op and register address all equal those of the tag. A
+broadcast acknowledgement is accepted once for each node address. Every other
+response is rejected as stale or duplicate and counted. PENDING responses are
+informational.
+
+Quarantine and fail-fast
+------------------------
+
+A tag whose phase ended while another attempt may still be answered is
+quarantined for ``QUARANTINE_TIME`` cycles before it is reused, so a late
+response never matches a later transaction. Each node has a counter of
+consecutive phases that ended with ``TIMEOUT``. At ``FAIL_LIMIT`` the node is
+marked failed and requests to it end with ``NODE_FAILED`` until firmware
+clears the mark.
+
+Resynchronization
+-----------------
+
+A ring is resynchronized when its receiver leaves SYNC, after reset, or when
+firmware sets its bit in ``RING_CTRL``. The engine stops allocating tags on
+that ring, the transmitter sends ``FLUSH_LEN`` idle packets, and allocation
+resumes once the receiver is in SYNC. Deadlines keep running. If the
+receiver has not regained SYNC ``DOWN_TIME`` cycles after the flush started
+the ring is reported down and raises its interrupt cause. The other rings
+are not affected.
+
+Transmission
+------------
+
+The transmitter sends one packet every 16 cycles, in the priority order flush
+idles, retransmissions, due poll reads, new requests in tag allocation order,
+idles. At least one packet in every ``IDLE_MIN`` packets is idle, so nodes near
+the start of the ring can insert.
+
+Ordering and Outcome
+====================
+
+The rules below state the outcome wherever two requests can meet on one
+register or resource. Where a rule says that the order is free, either order
+is a correct outcome.
+
+=========================================  ======================================================================
+Case                                       Outcome
+=========================================  ======================================================================
+one host, one node, several requests       applied and completed in acceptance order
+one host, different nodes                  order free
+two hosts, one register, read or write     order free, each request applied exactly once
+rmw against a write from another host      the compare-and-write never overwrites the write, the rmw merges again or ends ``CONFLICT``
+two rmw on one register                    both merges take effect, in either order, or one ends ``CONFLICT``
+poll against a write of the same host      the poll's reads follow the earlier write
+poll against a write of another host       order free
+broadcast against unicast, same host       a broadcast waits for the host's earlier requests on the ring and the host's later requests wait for it
+broadcast against unicast, two hosts       order free, except that a reserved node refuses other hosts' broadcasts
+reserve against queued requests            requests of other hosts allocated after the reserve completes end ``RESERVED``
+node-local register against instruments    answered at once, independent of the queued access
+=========================================  ======================================================================
+
+A reserve completes only when no other host has a tag in flight or in
+quarantine that names the node, and no other host has a broadcast in flight
+or in quarantine on that ring. While a reserve waits, new tags of other hosts
+for that node and new broadcasts of other hosts on that ring are held back.
+While any node of a ring is reserved, broadcasts of other hosts on that ring
+end with ``RESERVED``. A host's reservations are released when its port is
+reset.
+
+Resets
+======
+
+Every domain has its own active-low reset, asserted asynchronously and
+released through a reset synchronizer. No port accepts a transfer while the
+logic behind it is in reset. The effect of each reset alone is listed below.
+
+===========================  ==================================================================
+Reset                        Effect
+===========================  ==================================================================
+core (``rst_ni``)            controller cleared, every pair unsynchronized, ``pready_o`` low
+                             during reset, rings transmit zero bytes and start with a flush
+                             after release, handed-over TAP requests complete on the TAP side
+                             with ``CORE_RESET``, Update-DR refused while in reset
+TAP (``trst_ni``)            TAP controller to Test-Logic-Reset, TAP requests already in the
+                             core run to completion and their records are discarded, TAP
+                             reservations released
+node ring side (``rst_ni``)  delineator to HUNT, queue, records and caches cleared, node-local
+                             registers to reset values, insertion buffer emptied, bytes keep
+                             forwarding unchanged on the two-cycle path, the bridge crossing
+                             reset on both sides, an instrument access in progress is held
+                             until acknowledged and its result discarded
+node instrument side         acts as an abort, the access in flight ends with ``INST_RESET``,
+(``inst_rst_ni``)            requests meanwhile are answered ``INST_RESET``
+===========================  ==================================================================
+
+Registers
+=========
+
+APB access
+----------
+
+The APB slave decodes ``paddr_i`` as below. Every access is 32 bits wide,
+and a CSR write with ``pstrb_i`` other than 1111 ends with ``pslverr_o`` and
+has no effect. Every transfer completes with at most two wait states.
+
+=======================  ==================================================================
+Address                  Use
+=======================  ==================================================================
+0x0000_0000 to 0x0FFF    control and status registers
+0x8000_0000 to 0xBFFF_FFFF  instrument window: ring ``paddr_i[25:24]``, node ``[23:18]``,
+                         register ``[17:2]``
+other                    ``pslverr_o``
+=======================  ==================================================================
+
+A write to the instrument window is one posted write request of host 0, and
+takes the ticket in ``TICKET``. A read of the window ends with
+``pslverr_o``. A window write or a descriptor push that finds its ring queue
+full, or no free completion entry, ends with ``pslverr_o`` and has no effect.
+
+Control and status registers
+----------------------------
+
+The controller registers are listed below. Offsets are in bytes. RW1C bits
+are cleared by writing one, RW1S bits are set by writing one and clear
+themselves.
+
+======  ===================  ======  ===========  =============================================================
+Offset  Name                 Access  Reset        Fields
+======  ===================  ======  ===========  =============================================================
+0x000   ``ID``               RO      0x4D50_0100  block identifier and version
+0x004   ``BUILD``            RO      see fields   [0] TAP, [1] sequencer, [2] broadcast, [7:4] rings 4, [15:8] tags 16
+0x008   ``RING_CTRL``        RW1S    0            [3:0] resynchronize ring r
+0x010   ``DESC_OP``          RW      0            [2:0] op, [5:4] ring, [13:8] node or group, [22:16] acknowledgements expected
+0x014   ``DESC_ADDR``        RW      0            [15:0] register address
+0x018   ``DESC_DATA``        RW      0            data, or expected value of a poll
+0x01C   ``DESC_MASK``        RW      0            rmw or poll mask
+0x020   ``DESC_POLL``        RW      0            [15:0] interval in ticks, [31:16] timeout in ticks
+0x024   ``DESC_PUSH``        WO      --           any write pushes the descriptor as one request
+0x028   ``TICKET``           RO      0            [7:0] ticket of the next accepted APB request
+0x030   ``CPL_HEAD``         RO      0            [31] valid, [30] data follows, [27:24] code, [21:20] ring, [7:0] ticket
+0x034   ``CPL_DATA``         RO      0            data of the head entry
+0x038   ``CPL_LEVEL``        RO      0            [6:0] entries held, [14:8] entries reserved
+0x040   ``ATTEMPT_TIME``     RW      0x0000_1000  [23:0] T in core cycles
+0x044   ``RETRY_LIMIT``      RW      3            [3:0] R
+0x048   ``QUARANTINE_TIME``  RW      0x0000_1000  [23:0] core cycles
+0x04C   ``FAIL_LIMIT``       RW      4            [3:0] consecutive timeouts, 0 never marks
+0x050   ``RMW_LIMIT``        RW      4            [3:0] compare-and-writes, 0 taken as 1
+0x054   ``TICK_DIV``         RW      450          [11:0] core cycles per tick, 0 taken as 1
+0x058   ``IDLE_MIN``         RW      16           [4:0] one idle in at most this many packets, 0 no minimum
+0x05C   ``FLUSH_LEN``        RW      32           [7:0] idle packets in a flush
+0x060   ``DELIN``            RW      0x0000_0607  [3:0] ALPHA, [11:8] DELTA of the receivers, 0 taken as 1
+0x064   ``DOWN_TIME``        RW      0x0001_0000  [23:0] core cycles
+0x070   ``NODE_COUNT``       RW      0x4040_4040  [7:0] per ring r at [8r+7:8r], nodes on the ring, 1 to 64
+0x080   ``RING_STATUS[r]``   RO      0            at 0x080+4r: [1:0] delineation state, [4] down, [5] resynchronizing, [12:8] tags in use
+0x100   ``FAILED[r]``        RW1C    0            at 0x100+8r low word, 0x104+8r high word: failed node bitmap
+0x120   ``RESERVED[r]``      RO      0            at 0x120+8r, 0x124+8r: reserved node bitmap
+0x180   ``BCAST_MAP[r]``     RO      0            at 0x180+8r, 0x184+8r: acknowledgements of the last broadcast
+0x200   ``COUNT[r][k]``      RO      0            at 0x200+0x20r+4k: [15:0] saturating counter k of ring r, cleared on read
+0x300   ``IRQ_STATUS``       RW1C    0            [3:0] ring down, [7:4] node failed on ring r, [8] fault record, [9] fault overflow, [10] sequencer done
+0x304   ``IRQ_MASK``         RW      0            same bits, 1 enables
+0x308   ``FAULT_HEAD``       RO      0            [31] valid, [25:24] ring, [21:16] node, [11:8] tag, [3:0] cause, read pops
+0x30C   ``FAULT_OVERFLOW``   RO      0            [15:0] records lost, cleared on read
+======  ===================  ======  ===========  =============================================================
+
+The ring counters ``COUNT[r][k]`` are, by index k: 0 bad HEC in SYNC, 1 bad
+CRC-16, 2 stale response, 3 duplicate response, 4 unserved request, 5
+retransmission, 6 phase timeout, 7 loss of SYNC.
+
+Reading ``CPL_HEAD`` when the head entry has no data pops it. When data
+follows, the entry stays until ``CPL_DATA`` is read, which pops it. Reading
+``CPL_HEAD`` with the FIFO empty returns zero. The completion FIFO holds 64
+entries, and a request is accepted only when an entry can be reserved for
+its completion.
+
+Test Access Port
+================
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register. Instruction
+0001 selects ``IDCODE`` (0x1D50_0001), 1000 selects ``PACKET`` and every
+other value selects ``BYPASS``. The ``PACKET`` data register is 144 bits
+long. On Update-DR with bit 143 set, bits 137 to 0 are handed to the core as
+a request of host 1 with the layout of ``host_req_t`` without its host
+field. Capture-DR loads bit 143 completion valid, bit 142 core in reset,
+bit 141 last request refused, and in bits 48 to 0 the oldest completion
+(ring, ticket, code, data follows, data), which the capture pops. The TAP is
+not built in this revision.
+
+Command-List Sequencer
+======================
+
+The sequencer issues a 512-entry list of requests as host 2 and writes each
+completion to a 512-entry completion queue. Its registers are placed from
+offset 0x400. The sequencer is not built in this revision.
