@@ -1,0 +1,39 @@
+// =============================================================================
+// fakeregfile_128x64.sv : Simulation model of the ASAP7 fakeregfile_128x64 macro
+// =============================================================================
+
+`include "mpsn_assert.svh"
+
+// A read of the word written on the same edge returns the old word
+module fakeregfile_128x64 (
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] mem_q[128];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_q[raddr_in];
+    end
+  end
+
+  `MPSN_ASSERT_KNOWN(a_wen_known, wen_in, wclk, 1'b1)
+  `MPSN_ASSERT_KNOWN(a_ren_known, ren_in, rclk, 1'b1)
+  `MPSN_ASSERT_KNOWN(a_waddr_known, wen_in ? waddr_in : '0, wclk, 1'b1)
+  `MPSN_ASSERT_KNOWN(a_raddr_known, ren_in ? raddr_in : '0, rclk, 1'b1)
+
+endmodule
