@@ -1,0 +1,14 @@
+// =============================================================================
+// waivers.vlt : Verilator lint waivers, one reason each
+// =============================================================================
+
+`verilator_config
+
+// The disable iff term of every multi-cycle assertion counts as a synchronous
+// use of the reset. Only reset nets are waived, so any other signal used both
+// as an asynchronous control and as data is still reported.
+lint_off -rule SYNCASYNCNET -file "*" -match "*flopped as both synchronous and async: '*rst_n*'"
+
+// The package holds constants for the controller and the node, and every
+// build uses only part of them.
+lint_off -rule UNUSEDPARAM -file "*/mpsn_pkg.sv"

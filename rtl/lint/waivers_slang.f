@@ -1,0 +1,3 @@
+// =============================================================================
+// waivers_slang.f : slang lint waivers, one reason each
+// =============================================================================
