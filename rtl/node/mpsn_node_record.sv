@@ -1,0 +1,502 @@
+// =============================================================================
+// mpsn_node_record.sv : node records, host queue and bridge hand-over
+// =============================================================================
+
+`include "mpsn_assert.svh"
+
+module mpsn_node_record
+  import mpsn_pkg::*;
+  import mpsn_node_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  node_t                         node_id_i,
+    // Decision on the registered header
+    input  hdr_t                          hdr_i,
+    input  word_t                         local_data_i,
+    input  logic                          local_exists_i,
+    input  logic                          local_writable_i,
+    input  logic                          stalled_i,
+    input  logic                          inst_reset_i,
+    output node_rule_e                    rule_o,
+    output rsp_status_t                   status_o,
+    output word_t                         data_o,
+    // Commit after a good CRC-16
+    input  logic                          commit_request_i,
+    input  logic                          commit_bcast_i,
+    input  node_commit_t                  commit_i,
+    input  logic          [NumGroups-1:0] group_mask_i,
+    output logic                          local_wr_valid_o,
+    output reg_addr_t                     local_wr_addr_o,
+    output word_t                         local_wr_data_o,
+    // Bridge
+    output logic                          req_valid_o,
+    output bridge_req_t                   req_o,
+    input  logic                          req_ready_i,
+    input  logic                          rsp_valid_i,
+    input  bridge_rsp_t                   rsp_i,
+    // Insertion slots
+    output logic                          load_valid_o,
+    output host_t                         load_host_o,
+    output insert_slot_t                  load_slot_o,
+    // Views
+    output host_record_t  [ NumHosts-1:0] records_o,
+    output bcast_record_t [ NumHosts-1:0] bcast_records_o,
+    output logic          [ NumHosts-1:0] busy_o
+);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  host_record_t  [NumHosts-1:0]               record_q;
+  host_record_t  [NumHosts-1:0]               record_d;
+  bcast_record_t [NumHosts-1:0]               bcast_q;
+  bcast_record_t [NumHosts-1:0]               bcast_d;
+  queue_entry_t  [NumHosts-1:0]               queue_q;
+  queue_entry_t  [NumHosts-1:0]               queue_d;
+  logic          [NumHosts-1:0][NumHosts-1:0] older_q;
+  logic          [NumHosts-1:0][NumHosts-1:0] older_d;
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+
+  host_t                                      dec_host;
+  logic                                       dec_host_ok;
+  host_record_t                               dec_record;
+  logic                                       dec_entry_valid;
+  logic                                       dec_entry_bcast;
+  seq_t                                       dec_entry_seq;
+  sync_record_t                               dec_sync;
+
+  assign dec_host    = hdr_i.host;
+  assign dec_host_ok = (dec_host < host_t'(NumHosts));
+
+  always_comb begin
+    dec_record      = '0;
+    dec_entry_valid = 1'b0;
+    dec_entry_bcast = 1'b0;
+    dec_entry_seq   = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      if (dec_host == host_t'(h)) begin
+        dec_record      = record_q[h];
+        dec_entry_valid = queue_q[h].valid;
+        dec_entry_bcast = queue_q[h].bcast;
+        dec_entry_seq   = queue_q[h].hdr.seq;
+      end
+    end
+  end
+
+  always_comb begin
+    dec_sync       = '0;
+    dec_sync.valid = 1'b1;
+    dec_sync.done  = dec_record.valid && dec_record.done;
+    dec_sync.seq   = dec_record.valid ? dec_record.seq : hdr_i.seq;
+  end
+
+  always_comb begin
+    rule_o             = RuleNone;
+    status_o           = '0;
+    status_o.final_rsp = 1'b1;
+    status_o.code      = NodeOk;
+    data_o             = '0;
+
+    if (!dec_host_ok) begin
+      rule_o        = RuleBadHost;
+      status_o.code = NodeBusy;
+    end else if (hdr_i.op == PktSync) begin
+      rule_o = RuleSync;
+      data_o = DataW'(dec_sync);
+    end else if (dec_entry_valid && !dec_entry_bcast && (dec_entry_seq == hdr_i.seq)) begin
+      rule_o             = RuleWait;
+      status_o.final_rsp = 1'b0;
+    end else if (hdr_i.retry && !dec_record.valid) begin
+      rule_o        = RuleNoRecord;
+      status_o.code = NodeNoRecord;
+    end else if (hdr_i.retry && (dec_record.seq == hdr_i.seq) && dec_record.done) begin
+      rule_o               = RuleReplay;
+      status_o.code        = dec_record.rsp.code;
+      status_o.side_effect = dec_record.rsp.side_effect;
+      status_o.replay      = 1'b1;
+      data_o               = dec_record.rsp.data;
+    end else if (hdr_i.addr[RegW-1]) begin
+      rule_o = RuleLocal;
+      case (hdr_i.op)
+        PktRead: begin
+          if (local_exists_i) begin
+            data_o = local_data_i;
+          end else begin
+            status_o.code = NodeBadReg;
+          end
+        end
+        PktWrite: begin
+          if (!local_writable_i) begin
+            status_o.code = NodeBadReg;
+          end
+        end
+        default: begin
+          // A compare-and-write is answered PENDING in place, because its
+          // outcome depends on word0, which follows the status byte.
+          if (local_writable_i) begin
+            rule_o             = RuleLocalCas;
+            status_o.final_rsp = 1'b0;
+          end else begin
+            status_o.code = NodeBadReg;
+          end
+        end
+      endcase
+    end else if (dec_entry_valid) begin
+      rule_o        = RuleBusy;
+      status_o.code = NodeBusy;
+    end else if (inst_reset_i) begin
+      rule_o        = RuleInstReset;
+      status_o.code = NodeInstReset;
+    end else if (stalled_i) begin
+      rule_o        = RuleStalled;
+      status_o.code = NodeStalled;
+    end else begin
+      rule_o             = RuleQueue;
+      status_o.final_rsp = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Bridge hand-over
+  // ===========================================================================
+
+  logic                        req_valid_q;
+  bridge_req_t                 req_q;
+  logic                        inflight_q;
+  host_t                       serve_host_q;
+  logic                        rsp_pend_q;
+  bridge_rsp_t                 rsp_hold_q;
+  logic                        bridge_busy;
+  logic                        commit_any;
+  logic                        complete;
+  logic         [NumHosts-1:0] oldest;
+  logic                        issue;
+  host_t                       issue_host;
+  queue_entry_t                issue_entry;
+
+  assign bridge_busy = req_valid_q || inflight_q || rsp_pend_q;
+  assign commit_any  = commit_request_i || commit_bcast_i;
+
+  // Completions wait one cycle behind a commit, so a commit always sees the
+  // queue and records without a concurrent completion.
+  assign complete    = rsp_pend_q && !commit_any;
+
+  always_comb begin
+    for (int i = 0; i < NumHosts; i++) begin
+      oldest[i] = queue_q[i].valid;
+      for (int j = 0; j < NumHosts; j++) begin
+        if ((j != i) && queue_q[j].valid && older_q[j][i]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    issue_host  = '0;
+    issue_entry = '0;
+    for (int i = 0; i < NumHosts; i++) begin
+      if (oldest[i]) begin
+        issue_host  = host_t'(i);
+        issue_entry = queue_q[i];
+      end
+    end
+  end
+
+  assign issue = !bridge_busy && (oldest != '0);
+
+  logic unused_fields;
+  assign unused_fields = ^{hdr_i.kind, hdr_i.node, hdr_i.tag, hdr_i.addr[RegW-2:0], issue_entry.valid};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q  <= 1'b0;
+      req_q        <= '0;
+      inflight_q   <= 1'b0;
+      serve_host_q <= '0;
+      rsp_pend_q   <= 1'b0;
+      rsp_hold_q   <= '0;
+    end else begin
+      if (issue && inst_reset_i) begin
+        // An entry that finds the instrument domain in reset ends at once
+        rsp_pend_q      <= 1'b1;
+        rsp_hold_q      <= '0;
+        rsp_hold_q.code <= NodeInstReset;
+        serve_host_q    <= issue_host;
+      end else if (issue) begin
+        req_valid_q  <= 1'b1;
+        req_q.op     <= issue_entry.bcast ? PktWrite : issue_entry.hdr.op;
+        req_q.addr   <= issue_entry.hdr.addr[InstRegW-1:0];
+        req_q.word0  <= issue_entry.word0;
+        req_q.word1  <= issue_entry.word1;
+        serve_host_q <= issue_host;
+      end else if (req_valid_q && req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
+
+      inflight_q <= (inflight_q || (req_valid_q && req_ready_i)) && !rsp_valid_i;
+
+      if (rsp_valid_i) begin
+        rsp_pend_q <= 1'b1;
+        rsp_hold_q <= rsp_i;
+      end else if (complete) begin
+        rsp_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  assign req_valid_o = req_valid_q;
+  assign req_o       = req_q;
+
+  // ===========================================================================
+  // Commit and completion
+  // ===========================================================================
+
+  host_t         commit_host;
+  logic          commit_host_ok;
+  logic          commit_record_valid;
+  bcast_record_t commit_bcast_record;
+  logic          commit_entry_valid;
+  logic          member;
+  logic          serve_bcast;
+  hdr_t          serve_hdr;
+  logic          serve_bcast_valid;
+  seq_t          serve_bcast_seq;
+  node_code_e    cas_code;
+  insert_slot_t  ack_slot;
+
+  assign commit_host = commit_i.hdr.host;
+  assign commit_host_ok = (commit_host < host_t'(NumHosts));
+  assign member = !commit_i.hdr.node[NodeW-1] && group_mask_i[commit_i.hdr.node[NumGroupsW-1:0]];
+
+  always_comb begin
+    commit_record_valid = 1'b0;
+    commit_bcast_record = '0;
+    commit_entry_valid  = 1'b0;
+    serve_bcast         = 1'b0;
+    serve_hdr           = '0;
+    serve_bcast_valid   = 1'b0;
+    serve_bcast_seq     = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      if (commit_host == host_t'(h)) begin
+        commit_record_valid = record_q[h].valid;
+        commit_bcast_record = bcast_q[h];
+        commit_entry_valid  = queue_q[h].valid;
+      end
+      if (serve_host_q == host_t'(h)) begin
+        serve_bcast       = queue_q[h].bcast;
+        serve_hdr         = queue_q[h].hdr;
+        serve_bcast_valid = bcast_q[h].valid;
+        serve_bcast_seq   = bcast_q[h].seq;
+      end
+    end
+  end
+
+  assign cas_code = commit_i.cas_equal ? NodeOk : NodeCasMismatch;
+
+  always_comb begin
+    ack_slot                  = '0;
+    ack_slot.hdr              = commit_i.hdr;
+    ack_slot.hdr.kind         = KindResponse;
+    ack_slot.hdr.node         = node_id_i;
+    ack_slot.status.final_rsp = 1'b1;
+    ack_slot.status.code      = NodeOk;
+  end
+
+  always_comb begin
+    record_d         = record_q;
+    bcast_d          = bcast_q;
+    queue_d          = queue_q;
+    older_d          = older_q;
+    local_wr_valid_o = 1'b0;
+    local_wr_addr_o  = commit_i.hdr.addr;
+    local_wr_data_o  = commit_i.word0;
+    load_valid_o     = 1'b0;
+    load_host_o      = commit_host;
+    load_slot_o      = ack_slot;
+
+    // Unicast request to this node
+    if (commit_request_i && commit_host_ok) begin
+      case (commit_i.rule)
+        RuleSync: begin
+          if (!commit_record_valid) begin
+            record_d[commit_host].valid = 1'b1;
+            record_d[commit_host].seq   = commit_i.hdr.seq;
+            record_d[commit_host].done  = 1'b0;
+          end
+          bcast_d[commit_host].valid   = 1'b1;
+          bcast_d[commit_host].seq     = commit_i.hdr.addr[SeqW-1:0];
+          bcast_d[commit_host].applied = 1'b0;
+        end
+        RuleWait: begin
+          record_d[commit_host].valid = 1'b1;
+          record_d[commit_host].seq   = commit_i.hdr.seq;
+        end
+        RuleReplay, RuleLocal: begin
+          record_d[commit_host].valid           = 1'b1;
+          record_d[commit_host].seq             = commit_i.hdr.seq;
+          record_d[commit_host].done            = 1'b1;
+          record_d[commit_host].rsp.code        = commit_i.status.code;
+          record_d[commit_host].rsp.side_effect = commit_i.status.side_effect;
+          record_d[commit_host].rsp.data        = commit_i.data;
+          if ((commit_i.rule == RuleLocal) && (commit_i.hdr.op == PktWrite) &&
+              (commit_i.status.code == NodeOk)) begin
+            local_wr_valid_o = 1'b1;
+          end
+        end
+        RuleLocalCas: begin
+          record_d[commit_host].valid           = 1'b1;
+          record_d[commit_host].seq             = commit_i.hdr.seq;
+          record_d[commit_host].done            = 1'b1;
+          record_d[commit_host].rsp.code        = cas_code;
+          record_d[commit_host].rsp.side_effect = 1'b0;
+          record_d[commit_host].rsp.data        = commit_i.local_value;
+          local_wr_valid_o                      = commit_i.cas_equal;
+          local_wr_data_o                       = commit_i.word1;
+          load_valid_o                          = 1'b1;
+          load_slot_o.status.code               = cas_code;
+          load_slot_o.data                      = commit_i.local_value;
+        end
+        RuleQueue: begin
+          record_d[commit_host].valid = 1'b1;
+          record_d[commit_host].seq   = commit_i.hdr.seq;
+          record_d[commit_host].done  = 1'b0;
+          queue_d[commit_host].valid  = 1'b1;
+          queue_d[commit_host].bcast  = 1'b0;
+          queue_d[commit_host].hdr    = commit_i.hdr;
+          queue_d[commit_host].word0  = commit_i.word0;
+          queue_d[commit_host].word1  = commit_i.word1;
+        end
+        RuleNoRecord, RuleBusy, RuleInstReset, RuleStalled: begin
+          record_d[commit_host].valid = 1'b1;
+          record_d[commit_host].seq   = commit_i.hdr.seq;
+          record_d[commit_host].done  = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+
+    // Broadcast, recorded by every node
+    if (commit_bcast_i && commit_host_ok && (commit_i.hdr.op == PktWrite)) begin
+      if (commit_i.hdr.retry && !commit_bcast_record.valid) begin
+        load_valid_o            = member;
+        load_slot_o.status.code = NodeNoRecord;
+      end else if (commit_bcast_record.valid && (commit_bcast_record.seq == commit_i.hdr.seq) &&
+                   commit_bcast_record.applied) begin
+        load_valid_o = member;
+      end else begin
+        bcast_d[commit_host].valid   = 1'b1;
+        bcast_d[commit_host].seq     = commit_i.hdr.seq;
+        bcast_d[commit_host].applied = 1'b0;
+        if (member && !commit_entry_valid) begin
+          if (commit_i.hdr.addr[RegW-1]) begin
+            // Node-local broadcast writes apply at once
+            local_wr_valid_o = commit_i.local_writable;
+            bcast_d[commit_host].applied = commit_i.local_writable;
+            load_valid_o = 1'b1;
+            load_slot_o.status.code = commit_i.local_writable ? NodeOk : NodeBadReg;
+          end else begin
+            queue_d[commit_host].valid = 1'b1;
+            queue_d[commit_host].bcast = 1'b1;
+            queue_d[commit_host].hdr   = commit_i.hdr;
+            queue_d[commit_host].word0 = commit_i.word0;
+            queue_d[commit_host].word1 = commit_i.word1;
+          end
+        end
+      end
+    end
+
+    // Age order of the queue entries
+    for (int i = 0; i < NumHosts; i++) begin
+      if (queue_d[i].valid && !queue_q[i].valid) begin
+        for (int j = 0; j < NumHosts; j++) begin
+          older_d[j][i] = (j != i);
+          older_d[i][j] = 1'b0;
+        end
+      end
+    end
+
+    // Completion of the access in service
+    if (complete) begin
+      queue_d[serve_host_q].valid  = 1'b0;
+      load_valid_o                 = 1'b1;
+      load_host_o                  = serve_host_q;
+      load_slot_o                  = '0;
+      load_slot_o.hdr              = serve_hdr;
+      load_slot_o.hdr.kind         = KindResponse;
+      load_slot_o.hdr.node         = node_id_i;
+      load_slot_o.status.final_rsp = 1'b1;
+      load_slot_o.status.code      = rsp_hold_q.code;
+      if (serve_bcast) begin
+        if (serve_bcast_valid && (serve_bcast_seq == serve_hdr.seq) &&
+            (rsp_hold_q.code == NodeOk)) begin
+          bcast_d[serve_host_q].applied = 1'b1;
+        end
+      end else begin
+        load_slot_o.status.side_effect         = rsp_hold_q.side_effect;
+        load_slot_o.data                       = rsp_hold_q.data;
+        record_d[serve_host_q].valid           = 1'b1;
+        record_d[serve_host_q].seq             = serve_hdr.seq;
+        record_d[serve_host_q].done            = 1'b1;
+        record_d[serve_host_q].rsp.code        = rsp_hold_q.code;
+        record_d[serve_host_q].rsp.side_effect = rsp_hold_q.side_effect;
+        record_d[serve_host_q].rsp.data        = rsp_hold_q.data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q <= '0;
+      bcast_q  <= '0;
+      queue_q  <= '0;
+      older_q  <= '0;
+    end else begin
+      record_q <= record_d;
+      bcast_q  <= bcast_d;
+      queue_q  <= queue_d;
+      older_q  <= older_d;
+    end
+  end
+
+  // ===========================================================================
+  // Views
+  // ===========================================================================
+
+  assign records_o       = record_q;
+  assign bcast_records_o = bcast_q;
+
+  always_comb begin
+    for (int i = 0; i < NumHosts; i++) begin
+      busy_o[i] = queue_q[i].valid;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `MPSN_ASSERT_KNOWN(ReqValidKnown, req_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(RspValidKnown, rsp_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT(ReqStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
+               rst_ni)
+  `MPSN_ASSERT(RspOnlyInFlight, rsp_valid_i |-> inflight_q || (req_valid_q && req_ready_i), clk_i,
+               rst_ni)
+  `MPSN_ASSERT(NoRspWhilePending, rsp_valid_i |-> !rsp_pend_q, clk_i, rst_ni)
+  `MPSN_ASSERT(ServedEntryHeld,
+               (req_valid_q || inflight_q || rsp_pend_q) |-> queue_q[serve_host_q].valid, clk_i,
+               rst_ni)
+  `MPSN_ASSERT(OneOldest, $onehot0(oldest), clk_i, rst_ni)
+  `MPSN_ASSERT(OneCommitKind, !(commit_request_i && commit_bcast_i), clk_i, rst_ni)
+  `MPSN_ASSERT(NoQueueOverwrite,
+               commit_request_i && (commit_i.rule == RuleQueue) |-> !queue_q[commit_host].valid,
+               clk_i, rst_ni)
+  `MPSN_ASSERT(LoadHostInRange, load_valid_o |-> load_host_o < host_t'(NumHosts), clk_i, rst_ni)
+  `MPSN_ASSERT(ServeHostInRange, serve_host_q < host_t'(NumHosts), clk_i, rst_ni)
+
+endmodule
