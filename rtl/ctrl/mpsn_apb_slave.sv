@@ -1,0 +1,391 @@
+// =============================================================================
+// mpsn_apb_slave.sv : APB4 decode, descriptors and completion FIFO
+// =============================================================================
+
+`include "mpsn_assert.svh"
+
+module mpsn_apb_slave
+  import mpsn_pkg::*;
+  import mpsn_host_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic       [        31:0] paddr_i,
+    input  logic                      psel_i,
+    input  logic                      penable_i,
+    input  logic                      pwrite_i,
+    input  word_t                     pwdata_i,
+    input  logic       [         3:0] pstrb_i,
+    output word_t                     prdata_o,
+    output logic                      pready_o,
+    output logic                      pslverr_o,
+    output csr_index_t                csr_addr_o,
+    output logic                      csr_write_o,
+    output word_t                     csr_wdata_o,
+    output logic                      csr_read_o,
+    input  word_t                     csr_rdata_i,
+    output logic                      req_valid_o,
+    output host_req_t                 req_o,
+    input  logic       [NumRings-1:0] req_ready_i,
+    input  logic                      cpl_valid_i,
+    input  host_cpl_t                 cpl_i,
+    output logic                      cpl_ready_o
+);
+
+  localparam cpl_level_t CplFull = cpl_level_t'(CplDepth);
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+
+  csr_index_t   index;
+  logic         in_csr;
+  logic         in_window;
+  logic         in_local;
+  logic         strobe_ok;
+  ring_t        push_ring;
+  access_kind_e kind;
+
+  assign index     = paddr_i[CsrIndexW+1:2];
+  assign in_csr    = (paddr_i[31:12] == CsrPage);
+  assign in_window = (paddr_i[31:30] == WindowPage);
+  assign strobe_ok = (pstrb_i == 4'hF);
+
+  // Descriptors, ticket and completion FIFO sit at 0x010 to 0x03F
+  assign in_local  = in_csr && (index[CsrIndexW-1:4] == '0) && (index[3:2] != 2'b00);
+
+  always_comb begin
+    if (in_window && pwrite_i && strobe_ok) begin
+      kind = AccessPush;
+    end else if (!in_csr || (pwrite_i && !strobe_ok)) begin
+      kind = AccessError;
+    end else if (in_local && pwrite_i) begin
+      kind = (index == RegDescPush) ? AccessPush : AccessLocalWrite;
+    end else if (in_local) begin
+      kind = AccessLocalRead;
+    end else if (pwrite_i) begin
+      kind = AccessCsrWrite;
+    end else begin
+      kind = AccessCsrRead;
+    end
+  end
+
+  // ===========================================================================
+  // Transfer control
+  // ===========================================================================
+
+  // A transfer is captured in its setup cycle, or in its access cycle when
+  // reset ended under it, so a master left waiting across a reset completes.
+  logic         active_q;
+  logic         ready_q;
+  logic         error_q;
+  logic         go_q;
+  access_kind_e kind_q;
+  csr_index_t   index_q;
+  word_t        wdata_q;
+  word_t        rdata_q;
+  logic         capture;
+  logic         finish;
+  logic         csr_wait;
+  word_t        local_rdata;
+  logic         push_go;
+
+  assign capture  = psel_i && !active_q;
+  assign finish   = active_q && ready_q;
+  assign csr_wait = active_q && !ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      ready_q  <= 1'b0;
+      error_q  <= 1'b0;
+      go_q     <= 1'b0;
+      kind_q   <= AccessError;
+      index_q  <= '0;
+      wdata_q  <= '0;
+      rdata_q  <= '0;
+    end else if (capture) begin
+      active_q <= 1'b1;
+      ready_q  <= (kind != AccessCsrRead);
+      error_q  <= (kind == AccessError) || ((kind == AccessPush) && !push_go);
+      go_q     <= (kind == AccessPush) && push_go;
+      kind_q   <= kind;
+      index_q  <= index;
+      wdata_q  <= pwdata_i;
+      rdata_q  <= (kind == AccessLocalRead) ? local_rdata : '0;
+    end else if (csr_wait) begin
+      ready_q <= 1'b1;
+      rdata_q <= csr_rdata_i;
+    end else if (finish) begin
+      active_q <= 1'b0;
+      ready_q  <= 1'b0;
+      error_q  <= 1'b0;
+      go_q     <= 1'b0;
+    end
+  end
+
+  assign pready_o    = ready_q;
+  assign pslverr_o   = ready_q && error_q;
+  assign prdata_o    = rdata_q;
+
+  assign csr_addr_o  = index_q;
+  assign csr_wdata_o = wdata_q;
+  assign csr_read_o  = csr_wait;
+  assign csr_write_o = finish && (kind_q == AccessCsrWrite);
+
+  // ===========================================================================
+  // Descriptor registers
+  // ===========================================================================
+
+  host_op_e               desc_op_q;
+  ring_t                  desc_ring_q;
+  node_t                  desc_node_q;
+  logic      [CountW-1:0] desc_ack_q;
+  reg_addr_t              desc_addr_q;
+  word_t                  desc_data_q;
+  word_t                  desc_mask_q;
+  logic      [ TickW-1:0] desc_interval_q;
+  logic      [ TickW-1:0] desc_timeout_q;
+  logic                   local_write;
+
+  assign local_write = finish && (kind_q == AccessLocalWrite);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_op_q       <= OpRead;
+      desc_ring_q     <= '0;
+      desc_node_q     <= '0;
+      desc_ack_q      <= '0;
+      desc_addr_q     <= '0;
+      desc_data_q     <= '0;
+      desc_mask_q     <= '0;
+      desc_interval_q <= '0;
+      desc_timeout_q  <= '0;
+    end else if (local_write) begin
+      case (index_q)
+        RegDescOp: begin
+          desc_op_q   <= host_op_e'(wdata_q[2:0]);
+          desc_ring_q <= wdata_q[5:4];
+          desc_node_q <= wdata_q[13:8];
+          desc_ack_q  <= wdata_q[22:16];
+        end
+        RegDescAddr: desc_addr_q <= wdata_q[15:0];
+        RegDescData: desc_data_q <= wdata_q;
+        RegDescMask: desc_mask_q <= wdata_q;
+        RegDescPoll: begin
+          desc_interval_q <= wdata_q[15:0];
+          desc_timeout_q  <= wdata_q[31:16];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Request staging
+  // ===========================================================================
+
+  host_req_t req_d;
+  host_req_t req_q;
+  ticket_t   ticket_q;
+  logic      accept;
+
+  always_comb begin
+    req_d      = '0;
+    req_d.host = HostApb;
+    if (in_window) begin
+      req_d.op   = OpWrite;
+      req_d.ring = paddr_i[25:24];
+      req_d.node = paddr_i[23:18];
+      req_d.addr = paddr_i[17:2];
+      req_d.data = pwdata_i;
+    end else begin
+      req_d.op            = desc_op_q;
+      req_d.ring          = desc_ring_q;
+      req_d.node          = desc_node_q;
+      req_d.addr          = desc_addr_q;
+      req_d.data          = desc_data_q;
+      req_d.mask          = desc_mask_q;
+      req_d.poll_interval = desc_interval_q;
+      req_d.poll_timeout  = desc_timeout_q;
+      req_d.ack_expected  = desc_ack_q;
+    end
+  end
+
+  assign push_ring = req_d.ring;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (capture && (kind == AccessPush)) begin
+      req_q <= req_d;
+    end
+  end
+
+  // Only this port fills its own ring queues, so a queue seen ready in the
+  // capture cycle still has room one cycle later.
+  logic cpl_free;
+
+  assign push_go     = req_ready_i[push_ring] && cpl_free;
+  assign req_valid_o = finish && go_q;
+  assign accept      = req_valid_o && req_ready_i[req_q.ring];
+
+  always_comb begin
+    req_o        = req_q;
+    req_o.ticket = ticket_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ticket_q <= '0;
+    end else if (accept) begin
+      ticket_q <= ticket_q + ticket_t'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Completion FIFO
+  // ===========================================================================
+
+  cpl_entry_t [CplDepth-1:0] fifo_q;
+  logic       [ CplPtrW-1:0] wr_ptr_q;
+  logic       [ CplPtrW-1:0] rd_ptr_q;
+  cpl_level_t                held_q;
+  cpl_level_t                reserved_q;
+  cpl_level_t                used_q;
+  cpl_entry_t                head;
+  cpl_entry_t                incoming;
+  logic                      head_valid;
+  logic                      write;
+  logic                      pop;
+
+  assign cpl_ready_o = 1'b1;
+  assign write = cpl_valid_i;
+  assign head = fifo_q[rd_ptr_q];
+  assign head_valid = (held_q != '0);
+  assign cpl_free = (used_q != CplFull);
+
+  assign incoming = '{
+          code: cpl_i.code,
+          ring: cpl_i.ring,
+          ticket: cpl_i.ticket,
+          has_data: cpl_i.has_data,
+          data: cpl_i.data
+      };
+
+  // Reading CPL_HEAD pops an entry without data, CPL_DATA pops one with data.
+  // The pop is taken at capture, because the access cycle always follows.
+  always_comb begin
+    pop = 1'b0;
+    if (capture && (kind == AccessLocalRead) && head_valid) begin
+      if (index == RegCplHead) begin
+        pop = !head.has_data;
+      end else if (index == RegCplData) begin
+        pop = head.has_data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_q <= '0;
+    end else if (write) begin
+      fifo_q[wr_ptr_q] <= incoming;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      held_q     <= '0;
+      reserved_q <= '0;
+      used_q     <= '0;
+    end else begin
+      if (write) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      held_q     <= held_q + cpl_level_t'(write) - cpl_level_t'(pop);
+      reserved_q <= reserved_q + cpl_level_t'(accept) - cpl_level_t'(write);
+      used_q     <= used_q + cpl_level_t'(accept) - cpl_level_t'(pop);
+    end
+  end
+
+  // ===========================================================================
+  // Local read data
+  // ===========================================================================
+
+  always_comb begin
+    local_rdata = '0;
+    case (index)
+      RegDescOp: begin
+        local_rdata[2:0]   = desc_op_q;
+        local_rdata[5:4]   = desc_ring_q;
+        local_rdata[13:8]  = desc_node_q;
+        local_rdata[22:16] = desc_ack_q;
+      end
+      RegDescAddr: local_rdata[15:0] = desc_addr_q;
+      RegDescData: local_rdata = desc_data_q;
+      RegDescMask: local_rdata = desc_mask_q;
+      RegDescPoll: local_rdata = {desc_timeout_q, desc_interval_q};
+      RegTicket:   local_rdata[TicketW-1:0] = ticket_q;
+      RegCplHead: begin
+        if (head_valid) begin
+          local_rdata[31]    = 1'b1;
+          local_rdata[30]    = head.has_data;
+          local_rdata[27:24] = head.code;
+          local_rdata[21:20] = head.ring;
+          local_rdata[7:0]   = head.ticket;
+        end
+      end
+      RegCplData: begin
+        if (head_valid && head.has_data) begin
+          local_rdata = head.data;
+        end
+      end
+      RegCplLevel: begin
+        local_rdata[6:0]  = held_q;
+        local_rdata[14:8] = reserved_q;
+      end
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // APB master rules
+  `MPSN_ASSERT(SetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
+  `MPSN_ASSERT(AccessHeld, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                           ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
+
+  // Slave rules
+  `MPSN_ASSERT(ReadyInAccess, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
+  `MPSN_ASSERT(ErrorWithReady, pslverr_o |-> pready_o, clk_i, rst_ni)
+  `MPSN_ASSERT(OneWaitState, capture |-> ##[1:2] pready_o, clk_i, rst_ni)
+  `MPSN_ASSERT(ReadyAfterCapture, capture |=> active_q, clk_i, rst_ni)
+
+  // Requests
+  `MPSN_ASSERT(PushOnlyWhenReady, req_valid_o |-> req_ready_i[req_o.ring], clk_i, rst_ni)
+  `MPSN_ASSERT(PushHasEntry, req_valid_o |-> used_q < CplFull, clk_i, rst_ni)
+  `MPSN_ASSERT(PushIsHostApb, req_valid_o |-> req_o.host == HostApb, clk_i, rst_ni)
+
+  // Completion FIFO and reservation count
+  `MPSN_ASSERT(CplReserved, cpl_valid_i |-> reserved_q != '0, clk_i, rst_ni)
+  `MPSN_ASSERT(CplForApb, cpl_valid_i |-> cpl_i.host == HostApb, clk_i, rst_ni)
+  `MPSN_ASSERT(UsedIsSum, used_q == held_q + reserved_q, clk_i, rst_ni)
+  `MPSN_ASSERT(UsedBound, used_q <= CplFull, clk_i, rst_ni)
+  `MPSN_ASSERT(PointersAgree, wr_ptr_q == rd_ptr_q + held_q[CplPtrW-1:0], clk_i, rst_ni)
+  `MPSN_ASSERT(PopHeld, pop |-> held_q != '0, clk_i, rst_ni)
+  `MPSN_ASSERT(NoPushAndPop, !(accept && pop), clk_i, rst_ni)
+
+  `MPSN_ASSERT_KNOWN(ApbOutKnown, {pready_o, pslverr_o}, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(ReqKnown, req_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(CplInKnown, cpl_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(SelKnown, psel_i, clk_i, rst_ni)
+
+endmodule
