@@ -372,7 +372,9 @@ module mpsn_node_record
           queue_d[commit_host].word0  = commit_i.word0;
           queue_d[commit_host].word1  = commit_i.word1;
         end
-        RuleNoRecord, RuleBusy, RuleInstReset, RuleStalled: begin
+        // A refused retry keeps the record invalid until a sync op
+        RuleNoRecord: ;
+        RuleBusy, RuleInstReset, RuleStalled: begin
           record_d[commit_host].valid = 1'b1;
           record_d[commit_host].seq   = commit_i.hdr.seq;
           record_d[commit_host].done  = 1'b0;

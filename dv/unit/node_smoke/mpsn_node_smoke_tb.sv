@@ -627,7 +627,7 @@ module mpsn_node_smoke_tb;
                    "retry after ring reset");
     check(write_count(15'h0070) == 0, "write during ring reset applied");
     h = make_hdr(KindRequest, NodeId, 4'd3, 2'd0, PktRead, 1'b0, 7'd17, 16'h8010);
-    transact_final(h, '0, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, {23'h0, 1'b1, 1'b0, 7'd16}),
+    transact_final(h, '0, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0),
                    "RECORD[0] after NO_RECORD");
 
     // A request for another node passes unchanged on the two-cycle path
