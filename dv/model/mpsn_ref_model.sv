@@ -1,0 +1,670 @@
+// =============================================================================
+// mpsn_ref_model.sv : transaction-level reference model of the block
+// =============================================================================
+
+package mpsn_ref_pkg;
+
+  import mpsn_pkg::*;
+  import mpsn_tb_pkg::*;
+
+  // ===========================================================================
+  // Code sets
+  // ===========================================================================
+
+  localparam int unsigned CodeOk        = 1 << CplOk;
+  localparam int unsigned CodesUnknown  = (1 << CplTimeout) | (1 << CplNoRecord);
+  localparam int unsigned CodesAny      = 32'h0000_FFFF;
+
+  function automatic bit code_applies_nothing(int code);
+    case (code)
+      CplNotSent, CplBusy, CplBridgeTmo, CplInstReset, CplBadReg, CplReserved,
+      CplNodeFailed, CplRingDown, CplUnsupported, CplCoreReset, CplPollTimeout,
+      CplConflict, CplPartial: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic string code_name(int code);
+    string names [16] = '{"OK", "CONFLICT", "TIMEOUT", "NOT_SENT", "BUSY", "BRIDGE_TIMEOUT",
+                          "INST_RESET", "NO_RECORD", "BAD_REG", "RESERVED", "NODE_FAILED",
+                          "RING_DOWN", "POLL_TIMEOUT", "PARTIAL", "UNSUPPORTED", "CORE_RESET"};
+    return names[code & 15];
+  endfunction
+
+  // Node answer code to completion code
+  function automatic int node_to_cpl(int node_code);
+    case (node_code)
+      NodeOk:          return CplOk;
+      NodeBusy:        return CplBusy;
+      NodeStalled:     return CplBusy;
+      NodeBridgeTmo:   return CplBridgeTmo;
+      NodeInstReset:   return CplInstReset;
+      NodeNoRecord:    return CplNoRecord;
+      NodeBadReg:      return CplBadReg;
+      default:         return -1;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // One host request
+  // ===========================================================================
+
+  class mpsn_txn;
+    int              ticket;
+    host_op_e        op;
+    int              ring;
+    int              node;
+    logic [15:0]     addr;
+    logic [31:0]     data;
+    logic [31:0]     mask;
+    int              poll_interval;
+    int              poll_timeout;
+    int              ack_expected;
+    bit              window;
+    int unsigned     allowed;
+    longint unsigned push_at;
+    bit              done;
+    int              code;
+    bit              has_data;
+    logic [31:0]     cpl_data;
+    longint unsigned cpl_at;
+
+    function new();
+      allowed = CodeOk;
+      done    = 1'b0;
+    endfunction
+
+    function string describe();
+      return $sformatf("ticket %0d %s ring %0d node %0d addr %04h data %08h mask %08h",
+                       ticket, op.name(), ring, node, addr, data, mask);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+
+  typedef struct {
+    bit          write;
+    logic [14:0] addr;
+    logic [31:0] data;
+  } maybe_t;
+
+  class mpsn_ref_model;
+
+    // Controller registers
+    logic [31:0] csr_value [int];
+    logic [31:0] csr_mask  [int];
+    int          next_ticket;
+
+    // Node state
+    logic [31:0] inst_value [NumRings][MaxNodes][int];
+    logic [31:0] group_mask [NumRings][MaxNodes];
+    logic [31:0] node_delin [NumRings][MaxNodes];
+    logic [31:0] bridge_tmo [NumRings][MaxNodes];
+    logic [31:0] insert_lim [NumRings][MaxNodes];
+    int          cursor     [NumRings][MaxNodes];
+    maybe_t      maybe      [NumRings][MaxNodes][$];
+    bit          loose      [NumRings][MaxNodes];
+    bit          unknown    [NumRings][MaxNodes][int];
+    bit          all_unknown [NumRings][MaxNodes];
+
+    // Counters and switches set by tests
+    bit          clean;
+    bit          probes_used;
+    int unsigned code_count [16];
+
+    function new();
+      reset_controller();
+      for (int r = 0; r < NumRings; r++) begin
+        for (int n = 0; n < MaxNodes; n++) begin
+          reset_node_regs(r, n);
+          cursor[r][n] = 0;
+          loose[r][n]  = 1'b0;
+        end
+      end
+      clean       = 1'b1;
+      probes_used = 1'b0;
+      for (int c = 0; c < 16; c++) begin
+        code_count[c] = 0;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Controller registers
+    // -------------------------------------------------------------------------
+
+    function void def_csr(int offset, logic [31:0] reset, logic [31:0] mask);
+      csr_value[offset] = reset;
+      csr_mask[offset]  = mask;
+    endfunction
+
+    function void reset_controller();
+      csr_value.delete();
+      csr_mask.delete();
+      def_csr(12'h010, 32'h0, 32'h007F_3F37);
+      def_csr(12'h014, 32'h0, 32'h0000_FFFF);
+      def_csr(12'h018, 32'h0, 32'hFFFF_FFFF);
+      def_csr(12'h01C, 32'h0, 32'hFFFF_FFFF);
+      def_csr(12'h020, 32'h0, 32'hFFFF_FFFF);
+      def_csr(12'h040, 32'h0000_1000, 32'h00FF_FFFF);
+      def_csr(12'h044, 32'h3, 32'hF);
+      def_csr(12'h048, 32'h0000_1000, 32'h00FF_FFFF);
+      def_csr(12'h04C, 32'h4, 32'hF);
+      def_csr(12'h050, 32'h4, 32'hF);
+      def_csr(12'h054, 32'd450, 32'hFFF);
+      def_csr(12'h058, 32'd16, 32'h1F);
+      def_csr(12'h05C, 32'd32, 32'hFF);
+      def_csr(12'h060, 32'h0000_0607, 32'h0000_0F0F);
+      def_csr(12'h064, 32'h0001_0000, 32'h00FF_FFFF);
+      def_csr(12'h070, 32'h4040_4040, 32'hFFFF_FFFF);
+      def_csr(12'h304, 32'h0, 32'h0000_07FF);
+      next_ticket = 0;
+    endfunction
+
+    function bit csr_is_rw(int offset);
+      return csr_value.exists(offset);
+    endfunction
+
+    function void csr_write(int offset, logic [31:0] data);
+      if (csr_is_rw(offset)) begin
+        csr_value[offset] = data & csr_mask[offset];
+      end
+    endfunction
+
+    function logic [31:0] csr_read(int offset);
+      if (offset == 12'h000) begin
+        return 32'h4D50_0100;
+      end
+      if (csr_is_rw(offset)) begin
+        return csr_value[offset];
+      end
+      return 32'h0;
+    endfunction
+
+    function int csr_field(int offset);
+      return int'(csr_value[offset]);
+    endfunction
+
+    function int take_ticket();
+      int t;
+      t           = next_ticket;
+      next_ticket = (next_ticket + 1) % 256;
+      return t;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Node state
+    // -------------------------------------------------------------------------
+
+    function void reset_node_regs(int r, int n);
+      group_mask[r][n] = 32'h0;
+      node_delin[r][n] = 32'h0000_0607;
+      bridge_tmo[r][n] = 32'h0000_0400;
+      insert_lim[r][n] = 32'h0000_0400;
+    endfunction
+
+    // Plain read-write instrument registers and their implemented bits
+    function bit inst_plain(logic [14:0] addr, output logic [31:0] mask);
+      mask = 32'hFFFF_FFFF;
+      if (addr >= InstScratch && addr < InstScratch + InstScratchLen) begin
+        return 1'b1;
+      end
+      if (addr < InstDacBase + InstDacCount) begin
+        mask = 32'h0000_FFFF;
+        return 1'b1;
+      end
+      if (addr == InstHeater) begin
+        mask = 32'h0000_FFFF;
+        return 1'b1;
+      end
+      if (addr == InstTiaGain) begin
+        mask = 32'h0000_0007;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function logic [31:0] inst_predict(int r, int n, logic [14:0] addr);
+      if (inst_value[r][n].exists(int'(addr))) begin
+        return inst_value[r][n][int'(addr)];
+      end
+      if (addr >= InstScratch && addr < InstScratch + InstScratchLen) begin
+        return inst_scratch_init(r, n, int'(addr - InstScratch));
+      end
+      return 32'h0;
+    endfunction
+
+    function void inst_update(int r, int n, logic [14:0] addr, logic [31:0] data);
+      logic [31:0] mask;
+      if (inst_plain(addr, mask)) begin
+        inst_value[r][n][int'(addr)] = data & mask;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Instrument access log
+    // -------------------------------------------------------------------------
+
+    function bit maybe_match(int r, int n, inst_access_t a, bit take);
+      for (int i = 0; i < maybe[r][n].size(); i++) begin
+        if (maybe[r][n][i].write == a.write && maybe[r][n][i].addr == a.addr
+            && (!a.write || maybe[r][n][i].data == a.data)) begin
+          if (take) begin
+            maybe[r][n].delete(i);
+          end
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Next access of a node that belongs to the request being checked. An
+    // access that an earlier request of unknown outcome may have made is
+    // skipped, unless it is the only candidate.
+    function bit next_access(int r, int n, bit write, logic [14:0] addr, output inst_access_t a);
+      while (cursor[r][n] < inst_log[r][n].size()) begin
+        a = inst_log[r][n][cursor[r][n]];
+        cursor[r][n]++;
+        if (maybe_match(r, n, a, 1'b0)) begin
+          bit later;
+          later = cursor[r][n] < inst_log[r][n].size()
+               && inst_log[r][n][cursor[r][n]].write == write
+               && inst_log[r][n][cursor[r][n]].addr == addr;
+          if (!(a.write == write && a.addr == addr) || later) begin
+            void'(maybe_match(r, n, a, 1'b1));
+            continue;
+          end
+        end
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void add_maybe(int r, int n, bit write, logic [14:0] addr, logic [31:0] data);
+      maybe_t m;
+      m.write = write;
+      m.addr  = addr;
+      m.data  = data;
+      maybe[r][n].push_back(m);
+    endfunction
+
+    // Accesses no completion accounts for
+    function int leftover(int r, int n, output string first);
+      int count;
+      count = 0;
+      first = "";
+      if (loose[r][n]) begin
+        return 0;
+      end
+      while (cursor[r][n] < inst_log[r][n].size()) begin
+        inst_access_t a;
+        a = inst_log[r][n][cursor[r][n]];
+        cursor[r][n]++;
+        if (maybe_match(r, n, a, 1'b1)) begin
+          continue;
+        end
+        if (count == 0) begin
+          first = $sformatf("%s %04h data %08h at %0d", a.write ? "write" : "read", a.addr,
+                            a.data, a.at);
+        end
+        count++;
+      end
+      return count;
+    endfunction
+
+    function void make_loose(int r, int n);
+      loose[r][n]       = 1'b1;
+      all_unknown[r][n] = 1'b1;
+      cursor[r][n]      = inst_log[r][n].size();
+      inst_value[r][n].delete();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Completion check
+    // -------------------------------------------------------------------------
+
+    function string check(mpsn_txn t);
+      code_count[t.code & 15]++;
+      if (((t.allowed >> t.code) & 1) == 0) begin
+        return $sformatf("code %s not expected", code_name(t.code));
+      end
+      case (t.op)
+        OpRead, OpWrite: begin
+          if (t.addr[15]) begin
+            return check_local(t);
+          end
+          return check_inst(t);
+        end
+        OpRmw:       return check_rmw(t);
+        OpPoll:      return check_poll(t);
+        OpBroadcast: return check_broadcast(t);
+        OpReserve, OpRelease: begin
+          return (t.code == CplOk && t.has_data) ? "reserve or release returned data" : "";
+        end
+        default: begin
+          return (t.code != CplUnsupported) ? "invalid op did not end UNSUPPORTED" : "";
+        end
+      endcase
+    endfunction
+
+    function string check_inst(mpsn_txn t);
+      inst_access_t a;
+      logic [31:0]  mask;
+      int           r;
+      int           n;
+      r = t.ring;
+      n = t.node;
+      if (loose[r][n]) begin
+        return "";
+      end
+      if (t.code == CplTimeout || t.code == CplNoRecord) begin
+        add_maybe(r, n, t.op == OpWrite, t.addr[14:0], t.data);
+        if (t.op == OpWrite) begin
+          inst_value[r][n].delete(int'(t.addr[14:0]));
+          if (inst_plain(t.addr[14:0], mask)) begin
+            loose_reg(r, n, t.addr[14:0]);
+          end
+        end
+        return "";
+      end
+      if (t.code != CplOk) begin
+        return "";
+      end
+      if (!next_access(r, n, t.op == OpWrite, t.addr[14:0], a)) begin
+        return "completed OK but the instrument saw no access";
+      end
+      if (a.write != (t.op == OpWrite) || a.addr != t.addr[14:0]) begin
+        return $sformatf("next instrument access is %s %04h data %08h, not this request",
+                         a.write ? "write" : "read", a.addr, a.data);
+      end
+      if (t.op == OpWrite) begin
+        if (a.data != t.data) begin
+          return $sformatf("instrument wrote %08h", a.data);
+        end
+        if (t.has_data) begin
+          return "write completion carries data";
+        end
+        inst_update(r, n, a.addr, a.data);
+        return "";
+      end
+      if (!t.has_data) begin
+        return "read completion has no data";
+      end
+      if (t.cpl_data != a.data) begin
+        return $sformatf("read data %08h, instrument returned %08h", t.cpl_data, a.data);
+      end
+      if (inst_plain(a.addr, mask) && !unknown_reg(r, n, a.addr)
+          && !(all_unknown[r][n] && !inst_value[r][n].exists(int'(a.addr)))
+          && a.data != inst_predict(r, n, a.addr)) begin
+        return $sformatf("register holds %08h, model predicts %08h", a.data,
+                         inst_predict(r, n, a.addr));
+      end
+      inst_value[r][n][int'(a.addr)] = a.data;
+      unknown[r][n].delete(int'(a.addr));
+      return "";
+    endfunction
+
+    function void loose_reg(int r, int n, logic [14:0] addr);
+      unknown[r][n][int'(addr)] = 1'b1;
+    endfunction
+
+    function bit unknown_reg(int r, int n, logic [14:0] addr);
+      return unknown[r][n].exists(int'(addr));
+    endfunction
+
+    function logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [31:0] mask);
+      return (old & ~mask) | (data & mask);
+    endfunction
+
+    function string check_rmw(mpsn_txn t);
+      inst_access_t a;
+      inst_access_t w;
+      logic [31:0]  prev;
+      logic [31:0]  value;
+      int           limit;
+      int           r;
+      int           n;
+      r     = t.ring;
+      n     = t.node;
+      limit = csr_field(12'h050) == 0 ? 1 : csr_field(12'h050);
+      if (t.addr[15]) begin
+        return check_local_rmw(t);
+      end
+      if (loose[r][n]) begin
+        return "";
+      end
+      if (t.code == CplTimeout || t.code == CplNoRecord) begin
+        make_loose(r, n);
+        return "";
+      end
+      if (t.code != CplOk && t.code != CplConflict) begin
+        return "";
+      end
+      if (!next_access(r, n, 1'b0, t.addr[14:0], a) || a.write || a.addr != t.addr[14:0]) begin
+        return "rmw did not start with an instrument read";
+      end
+      prev = a.data;
+      for (int k = 1; k <= limit; k++) begin
+        if (!next_access(r, n, 1'b0, t.addr[14:0], a) || a.write || a.addr != t.addr[14:0]) begin
+          return $sformatf("compare-and-write %0d has no instrument read", k);
+        end
+        if (a.data == prev) begin
+          value = merge(prev, t.data, t.mask);
+          if (cursor[r][n] >= inst_log[r][n].size()) begin
+            return "compare matched but the instrument saw no write";
+          end
+          w = inst_log[r][n][cursor[r][n]];
+          cursor[r][n]++;
+          if (!w.write || w.addr != a.addr || w.data != value) begin
+            return $sformatf("compare matched, next access %s %04h %08h, want write %08h",
+                             w.write ? "write" : "read", w.addr, w.data, value);
+          end
+          if (w.prev != a.data) begin
+            return $sformatf("compare-and-write overwrote %08h, compared %08h", w.prev, a.data);
+          end
+          if (t.code != CplOk || !t.has_data || t.cpl_data != value) begin
+            return $sformatf("rmw wrote %08h, completion %s data %08h", value,
+                             code_name(t.code), t.cpl_data);
+          end
+          inst_update(r, n, w.addr, w.data);
+          return "";
+        end
+        prev = a.data;
+      end
+      if (t.code != CplConflict) begin
+        return $sformatf("%0d compare-and-writes mismatched, completion not CONFLICT", limit);
+      end
+      return "";
+    endfunction
+
+    function string check_poll(mpsn_txn t);
+      inst_access_t a;
+      int           reads;
+      bit           matched;
+      logic [31:0]  last;
+      int           r;
+      int           n;
+      r = t.ring;
+      n = t.node;
+      if (loose[r][n]) begin
+        return "";
+      end
+      if (t.code == CplTimeout || t.code == CplNoRecord) begin
+        make_loose(r, n);
+        return "";
+      end
+      if (t.code != CplOk && t.code != CplPollTimeout) begin
+        return "";
+      end
+      reads   = 0;
+      matched = 1'b0;
+      while (!matched && cursor[r][n] < inst_log[r][n].size()) begin
+        a = inst_log[r][n][cursor[r][n]];
+        if (a.write || a.addr != t.addr[14:0]) begin
+          break;
+        end
+        cursor[r][n]++;
+        reads++;
+        last    = a.data;
+        matched = (a.data & t.mask) == (t.data & t.mask);
+      end
+      if (t.code == CplOk) begin
+        if (!matched) begin
+          return $sformatf("poll ended OK after %0d reads without a matching value", reads);
+        end
+        if (!t.has_data || t.cpl_data != last) begin
+          return $sformatf("poll returned %08h, last read %08h", t.cpl_data, last);
+        end
+        return "";
+      end
+      if (matched) begin
+        return "poll timed out although a read matched";
+      end
+      // A read in flight at the timeout may still reach the instrument
+      add_maybe(r, n, 1'b0, t.addr[14:0], 32'h0);
+      if (t.has_data && reads > 0 && t.cpl_data != last) begin
+        return $sformatf("poll timeout returned %08h, last read %08h", t.cpl_data, last);
+      end
+      return "";
+    endfunction
+
+    // Node-local registers answered at once
+    function string check_local(mpsn_txn t);
+      int          r;
+      int          n;
+      logic [15:0] a;
+      bit          exists;
+      bit          writable;
+      logic [31:0] want;
+      bit          known;
+      r        = t.ring;
+      n        = t.node;
+      a        = t.addr;
+      exists   = 1'b1;
+      writable = 1'b0;
+      known    = 1'b1;
+      want     = 32'h0;
+      case (a)
+        16'h8000: want = {16'h0, 8'h01, 2'b00, 6'(n)};
+        16'h8001: begin want = group_mask[r][n]; writable = 1'b1; end
+        16'h8002: begin want = node_delin[r][n]; writable = 1'b1; end
+        16'h8003: begin want = bridge_tmo[r][n]; writable = 1'b1; end
+        16'h8004: begin want = insert_lim[r][n]; writable = 1'b1; end
+        16'h8005, 16'h8006, 16'h8007: known = clean;
+        16'h8008: begin want = 32'h2; known = clean; end
+        16'h8010: known = 1'b0;
+        16'h8011, 16'h8012: known = clean && !probes_used;
+        16'h8014: known = 1'b0;
+        16'h8015, 16'h8016: known = clean && !probes_used;
+        default: exists = 1'b0;
+      endcase
+      if (t.code == CplTimeout || t.code == CplNoRecord) begin
+        return "";
+      end
+      if (!exists || (t.op == OpWrite && !writable)) begin
+        return (t.code != CplBadReg) ? $sformatf("node-local %04h should end BAD_REG", a) : "";
+      end
+      if (t.code != CplOk) begin
+        return "";
+      end
+      if (t.op == OpWrite) begin
+        local_write(r, n, a, t.data);
+        return t.has_data ? "write completion carries data" : "";
+      end
+      if (!t.has_data) begin
+        return "node-local read has no data";
+      end
+      if (a == 16'h8010 && !t.cpl_data[8]) begin
+        return "RECORD[0] not valid after a request of host 0";
+      end
+      if (known && t.cpl_data != want) begin
+        return $sformatf("node-local %04h read %08h, model %08h", a, t.cpl_data, want);
+      end
+      return "";
+    endfunction
+
+    function void local_write(int r, int n, logic [15:0] a, logic [31:0] data);
+      case (a)
+        16'h8001: group_mask[r][n] = data;
+        16'h8002: node_delin[r][n] = data & 32'h0000_0F0F;
+        16'h8003: bridge_tmo[r][n] = data & 32'h0000_FFFF;
+        16'h8004: insert_lim[r][n] = data & 32'h0000_FFFF;
+        default: ;
+      endcase
+    endfunction
+
+    function logic [31:0] local_value(int r, int n, logic [15:0] a);
+      case (a)
+        16'h8001: return group_mask[r][n];
+        16'h8002: return node_delin[r][n];
+        16'h8003: return bridge_tmo[r][n];
+        16'h8004: return insert_lim[r][n];
+        default:  return 32'h0;
+      endcase
+    endfunction
+
+    // Read-modify-write of a node-local register, with no other writer
+    function string check_local_rmw(mpsn_txn t);
+      logic [31:0] value;
+      if (!(t.addr inside {16'h8001, 16'h8002, 16'h8003, 16'h8004})) begin
+        return (t.code != CplBadReg) ? "rmw of a read-only node-local register not BAD_REG" : "";
+      end
+      if (t.code != CplOk) begin
+        return "";
+      end
+      value = merge(local_value(t.ring, t.node, t.addr), t.data, t.mask);
+      if (t.addr == 16'h8002) begin
+        value = value & 32'h0000_0F0F;
+      end else if (t.addr != 16'h8001) begin
+        value = value & 32'h0000_FFFF;
+      end
+      local_write(t.ring, t.node, t.addr, value);
+      return (!t.has_data || t.cpl_data != value)
+           ? $sformatf("node-local rmw returned %08h, model %08h", t.cpl_data, value) : "";
+    endfunction
+
+    // Broadcast: every member applies the write once
+    function string check_broadcast(mpsn_txn t);
+      inst_access_t a;
+      int           members;
+      members = 0;
+      for (int n = 0; n < ring_nodes[t.ring]; n++) begin
+        if (group_mask[t.ring][n][t.node & 31]) begin
+          members++;
+        end
+      end
+      if (t.code == CplOk || t.code == CplPartial) begin
+        if (!t.has_data) begin
+          return "broadcast completion has no acknowledgement count";
+        end
+        if (t.code == CplOk && int'(t.cpl_data) != t.ack_expected) begin
+          return $sformatf("broadcast OK with %0d acknowledgements, %0d expected",
+                           t.cpl_data, t.ack_expected);
+        end
+        if (t.code == CplPartial && int'(t.cpl_data) >= t.ack_expected) begin
+          return $sformatf("broadcast PARTIAL with %0d acknowledgements, %0d expected",
+                           t.cpl_data, t.ack_expected);
+        end
+      end
+      for (int n = 0; n < ring_nodes[t.ring]; n++) begin
+        if (!group_mask[t.ring][n][t.node & 31] || loose[t.ring][n]) begin
+          continue;
+        end
+        if (t.code == CplOk && t.ack_expected == members && !t.addr[15]) begin
+          if (!next_access(t.ring, n, 1'b1, t.addr[14:0], a) || !a.write
+              || a.addr != t.addr[14:0] || a.data != t.data) begin
+            return $sformatf("member node %0d did not apply the broadcast write", n);
+          end
+          inst_update(t.ring, n, a.addr, a.data);
+        end else if (!t.addr[15]) begin
+          add_maybe(t.ring, n, 1'b1, t.addr[14:0], t.data);
+          loose_reg(t.ring, n, t.addr[14:0]);
+        end
+      end
+      return "";
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,3 @@
+-f rtl/mpsn_ctrl.f
+-f rtl/mpsn_node.f
+-f dv/tb/mpsn_tb.f
