@@ -59,6 +59,7 @@ SYNTH_LIBS     = $(addprefix $(ASAP7_LIB_DIR)/, \
                    fakeram_256x64.lib \
                    fakeregfile_128x64.lib)
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
 # Arguments: top, file list, SDC, output folder, defines, reset ports
 SYNTH          = $(GATESYN) tools/synth.tcl
 synth_opts     = -top $(1) -filelist $(2) -sdc $(3) -out $(4) -define "$(5)" -resets "$(6)" \
