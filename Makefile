@@ -92,6 +92,14 @@ test:
 test-long:
 	$(RUN_TESTS) --group long --out $(BUILD_DIR)/test-long $(TESTS)
 
+# Mutants of the units listed in dv/mutants/enabled.txt, each on a copy
+.PHONY: mutants
+MUTANTS ?=
+mutants:
+	$(PYTHON) dv/mutants/run.py --list dv/tests.list --jobs $(JOBS) \
+	  --sim '$(SIM) $(SIM_FLAGS)' --dut '$(SIM_DUT)' --fail-pattern '$(SIM_FAIL)' \
+	  --out $(abspath $(BUILD_DIR))/mutants $(MUTANTS)
+
 model:
 	@if [[ ! -f dv/protocol/Makefile ]]; then \
 	  echo "model: dv/protocol/Makefile is missing, so no protocol model can run"; \

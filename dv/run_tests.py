@@ -2,19 +2,14 @@
 # =============================================================================
 # run_tests.py : Parallel test runner over dv/tests.list
 # =============================================================================
-"""Runs the tests of a test list in the simulator and prints one closing line.
-
-The simulator command comes from the Makefile as a template, so this script
-holds no tool name. Fields in braces are filled in for each test: filelist,
-top, seed, plusargs and dut_opts (the dut template once for each module in
-the dut column).
-"""
+"""Runs the tests of a test list in parallel and prints one closing line."""
 
 import argparse
 import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -87,14 +82,18 @@ def run(test, args):
         log.write(" ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout, check=False)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = None
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
         except OSError as error:
             log.write(f"{error}\n")
             return test, f"cannot start: {error.strerror}", 0.0
+        try:
+            code = process.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            # The simulator may have started children of its own
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
     seconds = time.monotonic() - start
     if code is None:
         return test, f"time-out after {args.timeout} s", seconds
@@ -122,8 +121,11 @@ def main():
     parser.add_argument("--group", default="ci", choices=("ci", "long"),
                         help="tests of this class and its known issues")
     parser.add_argument("--out", required=True, help="folder for the logs")
-    parser.add_argument("--sim", required=True, help="simulator command template")
-    parser.add_argument("--dut", required=True, help="template for each DUT module")
+    parser.add_argument("--sim", required=True,
+                        help="simulator command, with the fields {filelist}, {top}, {seed}, "
+                        "{dut_opts} and {plusargs}")
+    parser.add_argument("--dut", required=True,
+                        help="options for one DUT module {dut}, repeated into {dut_opts}")
     parser.add_argument("--fail-pattern", required=True,
                         help="regular expression of log lines that fail a test")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))

@@ -30,7 +30,7 @@ module mpsn_cdc_handshake #(
 );
 
   // ===========================================================================
-  // Link reset
+  // Link
   // ===========================================================================
 
   // The toggles and their synchronizers are cleared only while both domains
@@ -41,13 +41,19 @@ module mpsn_cdc_handshake #(
 
   assign link_rst_n = src_rst_ni | dst_rst_ni;
 
+  // Registers that one half writes and the other reads
+  logic                req_toggle_q;
+  logic [ReqWidth-1:0] req_data_q;
+  logic                ack_toggle_q;
+  logic                rsp_abort_q;
+  logic [RspWidth-1:0] rsp_data_q;
+  logic                dst_alive;
+
   // ===========================================================================
   // Source half
   // ===========================================================================
 
   logic                src_up_q;
-  logic                req_toggle_q;
-  logic [ReqWidth-1:0] req_data_q;
   logic                busy_q;
   logic                ack_src;
   logic                dst_rst_src_n;
@@ -64,8 +70,6 @@ module mpsn_cdc_handshake #(
       .rst_no(dst_rst_src_n)
   );
 
-  logic dst_alive;
-
   mpsn_cdc_sync #(
       .Width     (2),
       .ResetValue(2'b00)
@@ -79,8 +83,6 @@ module mpsn_cdc_handshake #(
   assign dst_in_reset_o = !(dst_rst_seen_n && dst_alive_src);
 
   // Acknowledge toggle
-  logic ack_toggle_q;
-
   mpsn_cdc_sync #(
       .Width     (1),
       .ResetValue(1'b0)
@@ -123,9 +125,6 @@ module mpsn_cdc_handshake #(
 
   // Response words are read straight from the destination registers, which
   // were written a full synchronizer delay before the toggle is seen here.
-  logic                rsp_abort_q;
-  logic [RspWidth-1:0] rsp_data_q;
-
   assign rsp_valid_o = done && !rsp_abort_q;
   assign rsp_reset_o = done && rsp_abort_q;
   assign rsp_data_o  = rsp_data_q;
@@ -248,7 +247,7 @@ module mpsn_cdc_handshake #(
   `MPSN_ASSERT(a_dst_shown_live, $rose(dst_req_valid_o) |-> !src_in_reset_o, dst_clk_i, dst_rst_ni)
   `MPSN_ASSERT(a_dst_hold, dst_req_valid_o && !dst_rsp_valid_i |=> dst_req_valid_o || !dst_up_sync,
                dst_clk_i, dst_rst_ni)
-  `MPSN_ASSERT(a_dst_data_held, dst_req_valid_o && $past(dst_req_valid_o) |-> $stable(
-               dst_req_data_o), dst_clk_i, dst_rst_ni)
+  `MPSN_ASSERT(a_dst_data_held, dst_req_valid_o && !dst_rsp_valid_i |=> $stable(dst_req_data_o),
+               dst_clk_i, dst_rst_ni)
 
 endmodule

@@ -5,8 +5,8 @@
 `include "mpsn_assert.svh"
 
 module mpsn_cdc_sync #(
-    parameter int unsigned      Width      = 1,
-    parameter logic [Width-1:0] ResetValue = '0
+    parameter int unsigned             Width      = 1,
+    parameter logic        [Width-1:0] ResetValue = '0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,

@@ -43,29 +43,23 @@ module mpsn_ram_1p #(
     logic [Cols*MacroWidth-1:0] rdata_wide[Rows];
     logic [MacroAddrW-1:0] macro_addr;
     logic [RowW-1:0] row;
-    logic [RowW-1:0] rd_row_q;
 
-    assign macro_addr = addr_i[MacroAddrW-1:0];
 
     if (Cols * MacroWidth > Width) begin : g_wdata_pad
-      assign wdata_wide = {{(Cols * MacroWidth - Width){1'b0}}, wdata_i};
+      assign wdata_wide = {{(Cols * MacroWidth - Width) {1'b0}}, wdata_i};
     end else begin : g_wdata
       assign wdata_wide = wdata_i;
     end
 
-    if (Rows > 1) begin : g_row
-      assign row = addr_i[AddrW-1:MacroAddrW];
-    end else begin : g_one_row
-      assign row = '0;
-    end
-
-    // Output bank of the last read
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_row_q <= '0;
-      end else if (req_i && !we_i) begin
-        rd_row_q <= row;
-      end
+    if (AddrW > MacroAddrW) begin : g_row
+      assign macro_addr = addr_i[MacroAddrW-1:0];
+      assign row        = addr_i[AddrW-1:MacroAddrW];
+    end else if (AddrW == MacroAddrW) begin : g_one_row
+      assign macro_addr = addr_i;
+      assign row        = '0;
+    end else begin : g_shallow
+      assign macro_addr = {{(MacroAddrW - AddrW) {1'b0}}, addr_i};
+      assign row        = '0;
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_bank_row
@@ -98,16 +92,35 @@ module mpsn_ram_1p #(
 
     logic [Cols*MacroWidth-1:0] rdata_row;
 
-    assign rdata_row = rdata_wide[rd_row_q];
-    assign rdata_o   = rdata_row[Width-1:0];
+    // Output bank of the last read
+    if (Rows > 1) begin : g_row_select
+      logic [RowW-1:0] rd_row_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rd_row_q <= '0;
+        end else if (req_i && !we_i) begin
+          rd_row_q <= row;
+        end
+      end
+
+      // Row values past the last bank never occur
+      if (Rows == 2 ** RowW) begin : g_read
+        assign rdata_row = rdata_wide[rd_row_q];
+      end else begin : g_read_guarded
+        assign rdata_row = (rd_row_q > RowW'(Rows - 1)) ? rdata_wide[0] : rdata_wide[rd_row_q];
+      end
+    end else begin : g_one_bank
+      assign rdata_row = rdata_wide[0];
+    end
+
+    assign rdata_o = rdata_row[Width-1:0];
 
     if (Cols * MacroWidth > Width) begin : g_pad
       logic unused_pad;
 
       assign unused_pad = ^rdata_row[Cols*MacroWidth-1:Width];
     end
-
-    `MPSN_ASSERT_INIT(c_macro_addr, AddrW >= MacroAddrW)
 
   end else begin : g_array
 

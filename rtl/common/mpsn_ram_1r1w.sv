@@ -42,32 +42,33 @@ module mpsn_ram_1r1w #(
 
     logic [Cols*MacroWidth-1:0] wr_data_wide;
     logic [Cols*MacroWidth-1:0] rd_data_wide[Rows];
+    logic [MacroAddrW-1:0] wr_macro_addr;
+    logic [MacroAddrW-1:0] rd_macro_addr;
     logic [RowW-1:0] wr_row;
     logic [RowW-1:0] rd_row;
-    logic [RowW-1:0] rd_row_q;
 
 
     if (Cols * MacroWidth > Width) begin : g_wdata_pad
-      assign wr_data_wide = {{(Cols * MacroWidth - Width){1'b0}}, wr_data_i};
+      assign wr_data_wide = {{(Cols * MacroWidth - Width) {1'b0}}, wr_data_i};
     end else begin : g_wdata
       assign wr_data_wide = wr_data_i;
     end
 
-    if (Rows > 1) begin : g_row
-      assign wr_row = wr_addr_i[AddrW-1:MacroAddrW];
-      assign rd_row = rd_addr_i[AddrW-1:MacroAddrW];
-    end else begin : g_one_row
-      assign wr_row = '0;
-      assign rd_row = '0;
-    end
-
-    // Output bank of the last read
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_row_q <= '0;
-      end else if (rd_en_i) begin
-        rd_row_q <= rd_row;
-      end
+    if (AddrW > MacroAddrW) begin : g_row
+      assign wr_macro_addr = wr_addr_i[MacroAddrW-1:0];
+      assign rd_macro_addr = rd_addr_i[MacroAddrW-1:0];
+      assign wr_row        = wr_addr_i[AddrW-1:MacroAddrW];
+      assign rd_row        = rd_addr_i[AddrW-1:MacroAddrW];
+    end else if (AddrW == MacroAddrW) begin : g_one_row
+      assign wr_macro_addr = wr_addr_i;
+      assign rd_macro_addr = rd_addr_i;
+      assign wr_row        = '0;
+      assign rd_row        = '0;
+    end else begin : g_shallow
+      assign wr_macro_addr = {{(MacroAddrW - AddrW) {1'b0}}, wr_addr_i};
+      assign rd_macro_addr = {{(MacroAddrW - AddrW) {1'b0}}, rd_addr_i};
+      assign wr_row        = '0;
+      assign rd_row        = '0;
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_bank_row
@@ -81,12 +82,12 @@ module mpsn_ram_1r1w #(
         fakeregfile_128x64 u_macro (
             .wclk     (clk_i),
             .wen_in   (wen),
-            .waddr_in (wr_addr_i[MacroAddrW-1:0]),
+            .waddr_in (wr_macro_addr),
             .wdata_in (wr_data_wide[c*MacroWidth+:MacroWidth]),
             .wmask_in ({MacroWidth{1'b1}}),
             .rclk     (clk_i),
             .ren_in   (ren),
-            .raddr_in (rd_addr_i[MacroAddrW-1:0]),
+            .raddr_in (rd_macro_addr),
             .rdata_out(rd_data_wide[r][c*MacroWidth+:MacroWidth])
         );
       end
@@ -94,16 +95,35 @@ module mpsn_ram_1r1w #(
 
     logic [Cols*MacroWidth-1:0] rd_data_row;
 
-    assign rd_data_row = rd_data_wide[rd_row_q];
-    assign rd_data_o   = rd_data_row[Width-1:0];
+    // Output bank of the last read
+    if (Rows > 1) begin : g_row_select
+      logic [RowW-1:0] rd_row_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rd_row_q <= '0;
+        end else if (rd_en_i) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      // Row values past the last bank never occur
+      if (Rows == 2 ** RowW) begin : g_read
+        assign rd_data_row = rd_data_wide[rd_row_q];
+      end else begin : g_read_guarded
+        assign rd_data_row = (rd_row_q > RowW'(Rows - 1)) ? rd_data_wide[0] : rd_data_wide[rd_row_q];
+      end
+    end else begin : g_one_bank
+      assign rd_data_row = rd_data_wide[0];
+    end
+
+    assign rd_data_o = rd_data_row[Width-1:0];
 
     if (Cols * MacroWidth > Width) begin : g_pad
       logic unused_pad;
 
       assign unused_pad = ^rd_data_row[Cols*MacroWidth-1:Width];
     end
-
-    `MPSN_ASSERT_INIT(c_macro_addr, AddrW >= MacroAddrW)
 
   end else begin : g_array
 

@@ -93,24 +93,24 @@ module tb_mpsn_cdc_handshake_harness #(
     return int'(word[31:16]);
   endfunction
 
-  int unsigned      state      [MaxIds];
-  int unsigned      executed   [MaxIds];
-  bit               caught     [MaxIds];
-  logic [Width-1:0] request_of [MaxIds];
-  int               outstanding;
-  int               last_executed;
-  int unsigned      next_id;
-  int               errors;
-  bit               accepted;
+  int unsigned             state           [MaxIds];
+  int unsigned             executed        [MaxIds];
+  bit                      caught          [MaxIds];
+  logic        [Width-1:0] request_of      [MaxIds];
+  int                      outstanding;
+  int                      last_executed;
+  int unsigned             next_id;
+  int                      errors;
+  bit                      accepted;
 
   // Coverage of the run
-  int unsigned      answers;
-  int unsigned      aborts;
-  int unsigned      orphans;
-  int unsigned      src_resets;
-  int unsigned      dst_resets;
-  int unsigned      first_cycle_src;
-  int unsigned      first_cycle_dst;
+  int unsigned             answers;
+  int unsigned             aborts;
+  int unsigned             orphans;
+  int unsigned             src_resets;
+  int unsigned             dst_resets;
+  int unsigned             first_cycle_src;
+  int unsigned             first_cycle_dst;
 
   function automatic void fail(string text);
     errors++;
@@ -142,12 +142,18 @@ module tb_mpsn_cdc_handshake_harness #(
           fail("response with nothing outstanding");
         end else if (rsp_valid) begin
           if (rsp_data !== answer_of(request_of[outstanding])) begin
-            fail($sformatf("request %0d answered %h, expected %h", outstanding, rsp_data,
-                           answer_of(request_of[outstanding])));
+            fail($sformatf(
+                 "request %0d answered %h, expected %h",
+                 outstanding,
+                 rsp_data,
+                 answer_of(
+                     request_of[outstanding]
+                 )
+                 ));
           end
           if (executed[outstanding] != 1) begin
-            fail($sformatf("request %0d answered after %0d executions", outstanding,
-                           executed[outstanding]));
+            fail($sformatf(
+                 "request %0d answered after %0d executions", outstanding, executed[outstanding]));
           end
           state[outstanding] = Answered;
           answers++;
@@ -236,8 +242,9 @@ module tb_mpsn_cdc_handshake_harness #(
       req_valid = 1'b0;
     end else if (!req_valid || accepted) begin
       req_valid = 1'b0;
-      if (!stop && next_id < Transfers && (force_request || $urandom_range(99) < request_percent))
-      begin
+      if (!stop && next_id < Transfers && (force_request || $urandom_range(
+              99
+          ) < request_percent)) begin
         new_request();
       end
     end
@@ -381,7 +388,9 @@ module tb_mpsn_cdc_handshake_harness #(
     while (next_id < Transfers) begin
       repeat ($urandom_range(400, 60)) @(posedge src_clk);
       request_percent = $urandom_range(100, 30);
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0, 1, 2, 3: reset_source();
         4, 5, 6, 7: reset_destination();
         default: begin
@@ -411,12 +420,13 @@ module tb_mpsn_cdc_handshake_harness #(
     for (int unsigned id = 0; id < next_id; id++) begin
       case (state[id])
         Answered: begin
-          if (executed[id] != 1) fail($sformatf("request %0d executed %0d times", id, executed[id]));
+          if (executed[id] != 1)
+            fail($sformatf("request %0d executed %0d times", id, executed[id]));
           if (caught[id]) fail($sformatf("request %0d answered after a reset caught it", id));
         end
         Aborted: if (executed[id] != 0) fail($sformatf("aborted request %0d executed", id));
-        Orphan: if (executed[id] > 1) fail($sformatf("orphan %0d executed twice", id));
-        Unused: ;
+        Orphan:  if (executed[id] > 1) fail($sformatf("orphan %0d executed twice", id));
+        Unused:  ;
         default: fail($sformatf("request %0d never ended", id));
       endcase
     end

@@ -157,7 +157,9 @@ module tb_mpsn_fifo_harness #(
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       if (cycle % 500 == 0) begin
-        case ($urandom_range(2))
+        case ($urandom_range(
+            2
+        ))
           0: begin
             in_percent  = 90;
             out_percent = 20;
@@ -199,8 +201,8 @@ module tb_mpsn_fifo_harness #(
     if (resets == 0 || first_cycle_pushes != resets) begin
       fail($sformatf("%0d resets, %0d pushes in the first cycle", resets, first_cycle_pushes));
     end
-    $display("fifo depth %0d: %0d pushes, %0d pops, %0d full cycles, %0d resets", Depth, pushes, pops,
-             full_cycles, resets);
+    $display("fifo depth %0d: %0d pushes, %0d pops, %0d full cycles, %0d resets", Depth, pushes,
+             pops, full_cycles, resets);
     errors_o = errors;
     done_o   = 1'b1;
   end

@@ -6,10 +6,10 @@
 
 // Read data changes only on a read and holds through writes and idle cycles
 module fakeram_256x64 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
     input  logic [63:0] wd_in,
     output logic [63:0] rd_out
 );
