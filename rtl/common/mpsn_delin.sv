@@ -119,11 +119,11 @@ module mpsn_delin
   // ===========================================================================
 
   // A failing lock moves to the ready phase whose header comes next
-  logic [NumPhases-1:0] ready;
-  logic [NumPhases-1:0] ready_after;
-  logic                 ready_any;
-  phase_t               ready_step;
-  phase_t               ready_phase;
+  logic   [NumPhases-1:0] ready;
+  logic   [NumPhases-1:0] ready_after;
+  logic                   ready_any;
+  phase_t                 ready_step;
+  phase_t                 ready_phase;
 
   always_comb begin
     for (int p = 0; p < NumPhases; p++) begin
@@ -131,8 +131,8 @@ module mpsn_delin
     end
     ready_after = (ready >> (check_phase_q + phase_t'(1)))
                 | (ready << (NumPhases - 32'(check_phase_q) - 1));
-    ready_any   = |ready;
-    ready_step  = '0;
+    ready_any = |ready;
+    ready_step = '0;
     for (int p = NumPhases - 1; p >= 0; p--) begin
       if (ready_after[p]) begin
         ready_step = phase_t'(p);
@@ -145,20 +145,20 @@ module mpsn_delin
   // Lock state
   // ===========================================================================
 
-  logic            sync_q;
-  logic            sync_d;
-  phase_t          lock_q;
-  phase_t          lock_d;
-  logic [RunW-1:0] bad_q;
-  logic [RunW-1:0] bad_d;
-  logic            last_good_q;
-  logic            last_good_d;
-  logic            lock_moved_q;
-  logic            lock_moved_d;
-  logic            sync_lost_q;
-  logic            sync_lost_d;
-  logic            at_lock;
-  logic [RunW-1:0] bad_next;
+  logic              sync_q;
+  logic              sync_d;
+  phase_t            lock_q;
+  phase_t            lock_d;
+  logic   [RunW-1:0] bad_q;
+  logic   [RunW-1:0] bad_d;
+  logic              last_good_q;
+  logic              last_good_d;
+  logic              lock_moved_q;
+  logic              lock_moved_d;
+  logic              sync_lost_q;
+  logic              sync_lost_d;
+  logic              at_lock;
+  logic   [RunW-1:0] bad_next;
 
   assign at_lock  = sync_q && (check_phase_q == lock_q);
   assign bad_next = (bad_q == RunMax) ? RunMax : bad_q + RunW'(1);

@@ -1,0 +1,668 @@
+// =============================================================================
+// mpsn_txrx_tb.sv : transmitter to receiver loop through a ring model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+// Packet fields are taken apart whole and only some of them are read
+/* verilator lint_off UNUSEDSIGNAL */
+
+module mpsn_txrx_tb;
+
+  import mpsn_pkg::*;
+
+  localparam int WatchdogCycles = 200000;
+  localparam int Transactions = 1500;
+  localparam int RingDelay = 37;
+  localparam int IdleMin = 6;
+  localparam int FlushLen = 5;
+
+  typedef logic [8*PktBytes-1:0] pkt_bits_t;
+
+  // ===========================================================================
+  // Clock, reset and devices
+  // ===========================================================================
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       pkt_valid;
+  pkt_t                       pkt;
+  logic                       pkt_ready;
+  logic                       flush;
+  logic                       flush_busy;
+  byte_t                      tx_data;
+  byte_t                      rx_data;
+  tag_view_t    [NumTags-1:0] tag_view;
+  logic                       evt_valid;
+  rx_evt_t                    evt;
+  delin_state_e               rx_state;
+  logic                       hec_bad;
+  logic                       crc_bad;
+  logic                       stale;
+  logic                       unserved;
+  logic                       sync_lost;
+
+  initial clk = 1'b0;
+  always #1.111 clk = ~clk;
+
+  mpsn_tx u_tx (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .idle_min_i  (5'(IdleMin)),
+      .flush_len_i (8'(FlushLen)),
+      .pkt_valid_i (pkt_valid),
+      .pkt_i       (pkt),
+      .pkt_ready_o (pkt_ready),
+      .flush_i     (flush),
+      .flush_busy_o(flush_busy),
+      .tx_data_o   (tx_data)
+  );
+
+  mpsn_rx u_rx (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rx_data_i  (rx_data),
+      .alpha_i    (AlphaDefault),
+      .delta_i    (DeltaDefault),
+      .tag_view_i (tag_view),
+      .evt_valid_o(evt_valid),
+      .evt_o      (evt),
+      .state_o    (rx_state),
+      .hec_bad_o  (hec_bad),
+      .crc_bad_o  (crc_bad),
+      .stale_o    (stale),
+      .unserved_o (unserved),
+      .sync_lost_o(sync_lost)
+  );
+
+  int errors;
+  int cycle;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 30) $display("ERROR   [%0d] %s", cycle, msg);
+  endfunction
+
+  // ===========================================================================
+  // Packet rules
+  // ===========================================================================
+
+  function automatic pkt_bits_t build(hdr_t hdr, logic [63:0] plain);
+    logic [15:0] seed;
+    logic [63:0] wire_payload;
+    seed = crc16_hdr(hdr);
+    wire_payload = plain ^ scramble_key(seed);
+    return {hdr, hec_of(hdr), wire_payload, crc16_payload(seed, wire_payload)};
+  endfunction
+
+  function automatic bit parse(pkt_bits_t p, output hdr_t hdr, output logic [63:0] plain);
+    logic [15:0] seed;
+    hdr   = p[127:88];
+    seed  = crc16_hdr(hdr);
+    plain = p[79:16] ^ scramble_key(seed);
+    return (p[87:80] == hec_of(hdr)) && (p[15:0] == crc16_payload(seed, p[79:16]));
+  endfunction
+
+  function automatic logic [63:0] final_payload(word_t data);
+    rsp_payload_t r;
+    r = '0;
+    r.status.final_rsp = 1'b1;
+    r.status.code = NodeOk;
+    r.data = data;
+    return r;
+  endfunction
+
+  // ===========================================================================
+  // Engine stand-in
+  // ===========================================================================
+
+  typedef struct {
+    bit   waiting;
+    bit   bcast;
+    hdr_t hdr;
+    int   acks_left;
+    bit   acked[NumNodes];
+    int   id;
+  } tag_t_rec;
+
+  tag_t_rec tags       [NumTags];
+  pkt_t     send_q     [      $];
+  pkt_t     offered_q  [      $];
+  int       created;
+  int       completed;
+  int       done_count [int];
+  seq_t     next_seq;
+  int       next_id;
+  bit       traffic_on;
+
+  // Ring model outputs the node data it chose, keyed by transaction
+  word_t    chosen_data[int];
+
+  function automatic void publish_view();
+    foreach (tags[t]) begin
+      tag_view[t].state = tags[t].waiting ? TagWaiting : TagFree;
+      tag_view[t].bcast = tags[t].bcast;
+      tag_view[t].node  = tags[t].hdr.node;
+      tag_view[t].host  = tags[t].hdr.host;
+      tag_view[t].op    = tags[t].hdr.op;
+      tag_view[t].seq   = tags[t].hdr.seq;
+      tag_view[t].addr  = tags[t].hdr.addr;
+    end
+  endfunction
+
+  function automatic void create_transaction();
+    int   free_tag;
+    pkt_t p;
+    free_tag = -1;
+    foreach (tags[t]) if (!tags[t].waiting && free_tag < 0) free_tag = t;
+    if (free_tag < 0) return;
+    p = '0;
+    p.hdr.tag = tag_t'(free_tag);
+    p.hdr.host = host_t'($urandom_range(0, 2));
+    p.hdr.seq = next_seq;
+    p.hdr.addr = 16'($urandom());
+    next_seq++;
+    tags[free_tag].bcast = ($urandom_range(0, 7) == 0);
+    if (tags[free_tag].bcast) begin
+      p.hdr.kind = KindBroadcast;
+      p.hdr.node = node_t'($urandom_range(0, 31));
+      p.hdr.op   = PktWrite;
+    end else begin
+      p.hdr.kind = KindRequest;
+      p.hdr.node = node_t'($urandom());
+      p.hdr.op   = pkt_op_e'($urandom_range(0, 2));
+    end
+    p.payload = {$urandom(), $urandom()};
+    tags[free_tag].waiting = 1;
+    tags[free_tag].hdr = p.hdr;
+    tags[free_tag].id = next_id;
+    tags[free_tag].acks_left = -1;
+    for (int n = 0; n < NumNodes; n++) tags[free_tag].acked[n] = 0;
+    done_count[next_id] = 0;
+    next_id++;
+    created++;
+    send_q.push_back(p);
+  endfunction
+
+  function automatic void finish_tag(int t);
+    done_count[tags[t].id]++;
+    completed++;
+    tags[t].waiting = 0;
+  endfunction
+
+  // Events are applied at the edge after they are seen
+  function automatic void engine_event();
+    int t;
+    t = int'(evt.hdr.tag);
+    if (!tags[t].waiting) begin
+      fail($sformatf("event %s for tag %0d that is not waiting", evt.kind.name(), t));
+      return;
+    end
+    case (evt.kind)
+      RxFinal: begin
+        if (tags[t].bcast) fail("final event for a broadcast tag");
+        if (evt.data !== chosen_data[tags[t].id]) begin
+          fail($sformatf("tag %0d data %08h, node sent %08h", t, evt.data, chosen_data[tags[t].id]
+               ));
+        end
+        finish_tag(t);
+      end
+      RxAck: begin
+        if (!tags[t].bcast) fail("acknowledgement for a unicast tag");
+        if (tags[t].acked[evt.hdr.node]) fail("acknowledgement delivered twice");
+        tags[t].acked[evt.hdr.node] = 1;
+        tags[t].acks_left--;
+        if (tags[t].acks_left == 0) finish_tag(t);
+      end
+      RxUnserved: begin
+        pkt_t p;
+        p.hdr = evt.hdr;
+        p.hdr.retry = 1'b1;
+        p.payload = {$urandom(), $urandom()};
+        send_q.push_back(p);
+      end
+      RxBroadcast: begin
+      end
+      default: fail("unknown event kind");
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Ring model
+  // ===========================================================================
+
+  typedef enum int {
+    OutNone,
+    OutFinal,
+    OutAck,
+    OutUnserved,
+    OutBroadcast,
+    OutStale,
+    OutHecBad,
+    OutCrcBad
+  } outcome_e;
+
+  typedef struct {
+    outcome_e kind;
+    int       tag;
+  } expect_t;
+
+  // Mirror of the tag table as the receiver must see it
+  typedef struct {
+    bit   waiting;
+    bit   bcast;
+    hdr_t hdr;
+    int   id;
+    int   acks_left;
+  } mirror_t;
+
+  mirror_t          mirror        [NumTags];
+  expect_t          expect_q      [      $];
+  pkt_bits_t        insert_q      [      $];
+  int               insert_id_q   [      $];
+  byte_t            out_q         [      $];
+  logic      [47:0] hunt_window;
+  int               ring_pos;
+  bit               ring_locked;
+  pkt_bits_t        ring_pkt;
+  int               busy_run;
+  int               ring_count;
+  int               flush_from;
+  int               flush_engine;
+  int               flush_expect;
+  int               model_hec_bad;
+  int               model_crc_bad;
+  int               model_stale;
+  int               model_events;
+  int               corrupted;
+
+  // Transaction id of each tag as the ring sees it
+  int               ring_id       [NumTags];
+
+  function automatic bit fields_match(mirror_t m, hdr_t h, bit with_node);
+    return m.waiting && (m.hdr.host == h.host) && (m.hdr.seq == h.seq) && (m.hdr.op == h.op)
+        && (m.hdr.addr == h.addr) && (!with_node || (m.hdr.node == h.node));
+  endfunction
+
+  function automatic void expect_outcome(outcome_e kind, int tag);
+    expect_t e;
+    e.kind = kind;
+    e.tag  = tag;
+    expect_q.push_back(e);
+  endfunction
+
+  // Decides what the receiver must do with a packet that leaves the ring
+  function automatic void classify(pkt_bits_t p, bit hdr_hit, bit pay_hit);
+    hdr_t                h;
+    logic         [63:0] plain;
+    rsp_payload_t        r;
+    int                  t;
+    if (hdr_hit) begin
+      expect_outcome(OutHecBad, -1);
+      model_hec_bad++;
+      return;
+    end
+    if (pay_hit) begin
+      expect_outcome(OutCrcBad, -1);
+      model_crc_bad++;
+      return;
+    end
+    void'(parse(p, h, plain));
+    r = plain;
+    t = int'(h.tag);
+    case (h.kind)
+      KindIdle: begin
+      end
+      KindResponse: begin
+        if (r.status.final_rsp) begin
+          if (mirror[t].bcast && fields_match(mirror[t], h, 0)) begin
+            expect_outcome(OutAck, t);
+            mirror[t].acks_left--;
+            if (mirror[t].acks_left == 0) mirror[t].waiting = 0;
+          end else if (!mirror[t].bcast && fields_match(mirror[t], h, 1)) begin
+            expect_outcome(OutFinal, t);
+            mirror[t].waiting = 0;
+          end else begin
+            expect_outcome(OutStale, t);
+            model_stale++;
+          end
+        end
+      end
+      KindRequest: begin
+        if (!mirror[t].bcast && fields_match(mirror[t], h, 1)) begin
+          expect_outcome(OutUnserved, t);
+        end else begin
+          expect_outcome(OutStale, t);
+          model_stale++;
+        end
+      end
+      default: begin
+        if (mirror[t].bcast && fields_match(mirror[t], h, 1)) begin
+          expect_outcome(OutBroadcast, t);
+        end else begin
+          expect_outcome(OutStale, t);
+          model_stale++;
+        end
+      end
+    endcase
+  endfunction
+
+  // One bit is flipped in one packet in ten once the receiver is in SYNC.
+  // A node keeps a copy of every answer and sends it again when it was hit.
+  function automatic void emit(pkt_bits_t p, bit keep_copy);
+    bit hdr_hit;
+    bit pay_hit;
+    int pos;
+    pkt_bits_t sent;
+    hdr_hit = 0;
+    pay_hit = 0;
+    sent = p;
+    if (traffic_on && $urandom_range(0, 9) == 0) begin
+      pos = $urandom_range(0, PktBytes - 1);
+      sent[8*(PktBytes-pos)-1-$urandom_range(0, 7)] ^= 1'b1;
+      hdr_hit = (pos < 6);
+      pay_hit = (pos >= 6);
+      corrupted++;
+      if (keep_copy) insert_q.push_back(p);
+    end
+    classify(sent, hdr_hit, pay_hit);
+    for (int i = 0; i < PktBytes; i++) out_q.push_back(sent[8*(PktBytes-i)-1-:8]);
+  endfunction
+
+  function automatic void ring_packet(pkt_bits_t p);
+    hdr_t             h;
+    logic      [63:0] plain;
+    pkt_t             want;
+    pkt_bits_t        rsp;
+    int               t;
+    word_t            data;
+
+    // Transmitter format and order
+    if (!parse(p, h, plain)) fail($sformatf("transmitter packet %032h fails its checks", p));
+    if (h.kind == KindIdle) begin
+      if (h != '0 || plain != '0) fail("idle packet with nonzero content");
+      busy_run = 0;
+      if (flush_expect > 0) flush_expect--;
+    end else begin
+      busy_run++;
+      if (busy_run >= IdleMin) fail($sformatf("%0d packets in a row without an idle", busy_run));
+      if (flush_expect > 0) fail("engine packet sent during a flush");
+      // The flush takes FLUSH_LEN whole slots from the next slot start on
+      if (ring_count >= flush_from && ring_count <= flush_from + FlushLen) begin
+        if (ring_count != flush_from && ring_count != flush_from + FlushLen) begin
+          fail($sformatf("engine packet %0d sent during a flush from %0d", ring_count, flush_from));
+        end
+        flush_engine++;
+      end
+      if (offered_q.size() == 0) begin
+        fail("packet sent that was never taken");
+      end else begin
+        want = offered_q.pop_front();
+        if (want.hdr != h || want.payload != plain) fail("sent packet differs from the one taken");
+      end
+    end
+
+    ring_count++;
+    t = int'(h.tag);
+    case (h.kind)
+      KindIdle: begin
+        if (insert_q.size() != 0) begin
+          emit(insert_q.pop_front(), 1);
+        end else begin
+          emit(p, 0);
+        end
+      end
+      KindRequest: begin
+        if (!h.retry || !mirror[t].waiting) begin
+          mirror[t].waiting = 1;
+          mirror[t].bcast = 0;
+          mirror[t].hdr = h;
+          mirror[t].id = ring_id[t];
+        end
+        if (!h.retry && $urandom_range(0, 9) == 0) begin
+          emit(p, 1);
+        end else begin
+          data = $urandom();
+          chosen_data[mirror[t].id] = data;
+          h.kind = KindResponse;
+          rsp = build(h, final_payload(data));
+          if ($urandom_range(0, 4) == 0) begin
+            // Answered PENDING now, FINAL later in an idle slot
+            emit(build(h, '0), 0);
+            insert_q.push_back(rsp);
+          end else if ($urandom_range(0, 9) == 0) begin
+            // A FINAL that differs from the waiting tag in one field, then
+            // the right one later
+            hdr_t w;
+            w = h;
+            case ($urandom_range(
+                0, 4
+            ))
+              0: w.seq = w.seq + seq_t'(1);
+              1: w.node = w.node ^ node_t'(1 << $urandom_range(0, 5));
+              2: w.host = w.host ^ host_t'($urandom_range(1, 3));
+              3: w.op = pkt_op_e'(w.op ^ 2'($urandom_range(1, 3)));
+              default: w.addr = w.addr ^ reg_addr_t'(1 << $urandom_range(0, 15));
+            endcase
+            emit(build(w, final_payload(data)), 0);
+            insert_q.push_back(rsp);
+          end else begin
+            emit(rsp, 1);
+          end
+          if ($urandom_range(0, 5) == 0) insert_q.push_back(rsp);
+          // A response that differs from the tag in one field
+          if ($urandom_range(0, 9) == 0) begin
+            case ($urandom_range(
+                0, 4
+            ))
+              0: h.seq = h.seq + seq_t'(1);
+              1: h.node = h.node ^ node_t'(1 << $urandom_range(0, 5));
+              2: h.host = h.host ^ host_t'($urandom_range(1, 3));
+              3: h.op = pkt_op_e'(h.op ^ 2'($urandom_range(1, 3)));
+              default: h.addr = h.addr ^ reg_addr_t'(1 << $urandom_range(0, 15));
+            endcase
+            insert_q.push_back(build(h, final_payload(data)));
+          end
+        end
+      end
+      KindBroadcast: begin
+        int members;
+        mirror[t].waiting = 1;
+        mirror[t].bcast = 1;
+        mirror[t].hdr = h;
+        members = $urandom_range(1, 3);
+        mirror[t].acks_left = members;
+        tags[t].acks_left = members;
+        emit(p, 0);
+        for (int m = 0; m < members; m++) begin
+          hdr_t a;
+          a = h;
+          a.kind = KindResponse;
+          a.node = node_t'(m * 17 + t);
+          insert_q.push_back(build(a, final_payload('0)));
+        end
+      end
+      default: fail("transmitter sent a response");
+    endcase
+  endfunction
+
+  // Hunts the transmitter stream once, after which it stays aligned
+  task automatic ring_byte(byte_t b);
+    if (!ring_locked) begin
+      hunt_window = {hunt_window[39:0], b};
+      if (hunt_window[7:0] == hec_of(hunt_window[47:8]) && hunt_window[47:8] == '0) begin
+        ring_locked = 1;
+        ring_pos = 6;
+        ring_pkt = '0;
+        ring_pkt[127:80] = hunt_window;
+        repeat (RingDelay) out_q.push_back(8'h00);
+      end
+      return;
+    end
+    ring_pkt[8*(PktBytes-ring_pos)-1-:8] = b;
+    ring_pos++;
+    if (ring_pos == PktBytes) begin
+      ring_packet(ring_pkt);
+      ring_pos = 0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Receiver outcomes against the model
+  // ===========================================================================
+
+  function automatic void check_outcome(outcome_e kind, int tag);
+    expect_t e;
+    if (expect_q.size() == 0) begin
+      fail($sformatf("receiver reported %s with nothing expected", kind.name()));
+      return;
+    end
+    e = expect_q.pop_front();
+    if (e.kind != kind || (tag >= 0 && e.tag != tag)) begin
+      fail($sformatf(
+           "receiver reported %s tag %0d, model expected %s tag %0d",
+           kind.name(),
+           tag,
+           e.kind.name(),
+           e.tag
+           ));
+    end
+  endfunction
+
+  function automatic void sample_receiver();
+    if (hec_bad) check_outcome(OutHecBad, -1);
+    if (crc_bad) check_outcome(OutCrcBad, -1);
+    if (stale) check_outcome(OutStale, -1);
+    if (unserved && !(evt_valid && evt.kind == RxUnserved)) fail("unserved pulse without event");
+    if (evt_valid) begin
+      model_events++;
+      case (evt.kind)
+        RxFinal:    check_outcome(OutFinal, int'(evt.hdr.tag));
+        RxAck:      check_outcome(OutAck, int'(evt.hdr.tag));
+        RxUnserved: check_outcome(OutUnserved, int'(evt.hdr.tag));
+        default:    check_outcome(OutBroadcast, int'(evt.hdr.tag));
+      endcase
+      engine_event();
+    end
+    if (sync_lost) fail("receiver lost SYNC");
+  endfunction
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+
+  int flush_at;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    created = 0;
+    completed = 0;
+    next_seq = '0;
+    next_id = 0;
+    traffic_on = 0;
+    ring_locked = 0;
+    hunt_window = '0;
+    busy_run = 0;
+    ring_count = 0;
+    flush_from = 1 << 30;
+    flush_engine = 0;
+    flush_expect = 0;
+    model_hec_bad = 0;
+    model_crc_bad = 0;
+    model_stale = 0;
+    model_events = 0;
+    corrupted = 0;
+    flush_at = 0;
+    foreach (tags[t]) tags[t].waiting = 0;
+    foreach (mirror[t]) mirror[t].waiting = 0;
+    publish_view();
+    rst_n = 1'b0;
+    pkt_valid = 1'b0;
+    pkt = '0;
+    flush = 1'b0;
+    rx_data = '0;
+
+    repeat (5) begin
+      @(negedge clk);
+      if (tx_data !== 8'h00) fail("transmitter byte not zero in reset");
+      if (pkt_ready !== 1'b0) fail("transmitter ready in reset");
+    end
+    rst_n = 1'b1;
+
+    // Flush first, as the recovery manager does after reset
+    @(negedge clk);
+    flush = 1'b1;
+    flush_expect = FlushLen;
+    @(negedge clk);
+    flush = 1'b0;
+
+    while (cycle < WatchdogCycles) begin
+      @(posedge clk);
+      cycle++;
+
+      // Sampled at the edge, before this edge's updates are seen
+      if (pkt_valid && pkt_ready) begin
+        offered_q.push_back(send_q.pop_front());
+        ring_id[int'(pkt.hdr.tag)] = tags[int'(pkt.hdr.tag)].id;
+      end
+      if (rst_n) begin
+        sample_receiver();
+        ring_byte(tx_data);
+      end
+
+      @(negedge clk);
+      rx_data = (out_q.size() != 0) ? out_q.pop_front() : 8'h00;
+      if (rx_state == DelinSync) traffic_on = 1;
+      if (traffic_on && created < Transactions && $urandom_range(0, 3) == 0) begin
+        create_transaction();
+      end
+      publish_view();
+      pkt_valid = (send_q.size() != 0);
+      pkt = pkt_valid ? send_q[0] : '0;
+
+      // A flush in mid-traffic
+      if (created == Transactions / 2 && flush_at == 0) begin
+        flush_at = cycle;
+        flush = 1'b1;
+        flush_from = ring_count + 1;
+      end else begin
+        flush = 1'b0;
+      end
+      if (flush_at == cycle - 1) begin
+        if (!flush_busy) fail("flush_busy not raised after the flush pulse");
+      end
+
+      if (created == Transactions && completed == created && insert_q.size() == 0
+          && expect_q.size() == 0 && out_q.size() <= RingDelay + 2 * PktBytes) begin
+        break;
+      end
+    end
+
+    if (cycle >= WatchdogCycles) fail("watchdog expired");
+
+    // Every transaction ends exactly once
+    foreach (done_count[id]) begin
+      if (done_count[id] != 1)
+        fail($sformatf("transaction %0d ended %0d times", id, done_count[id]));
+    end
+    $display("NOTE    %0d transactions, %0d events, %0d packets hit, %0d stale, %0d cycles",
+             created, model_events, corrupted, model_stale, cycle);
+    $display("NOTE    bad headers %0d, bad payloads %0d", model_hec_bad, model_crc_bad);
+    if (flush_engine > 1) fail("flush shorter than FLUSH_LEN");
+    if (created != Transactions || completed != created) fail("not every transaction completed");
+    if (model_hec_bad == 0 || model_crc_bad == 0 || model_stale == 0)
+      fail("an error class was not exercised");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */
