@@ -1,0 +1,6 @@
+// =============================================================================
+// files.f : Ring node testbench sources
+// =============================================================================
+-f rtl/mpsn_node.f
++incdir+dv/unit/node
+dv/unit/node/mpsn_node_tb.sv

@@ -1,0 +1,842 @@
+// =============================================================================
+// mpsn_node_tests.svh : directed and random tests of the ring node
+// =============================================================================
+
+// ===========================================================================
+// Conversion and check bytes
+// ===========================================================================
+
+task automatic test_convert();
+  hdr_t       h;
+  obs_t       o;
+  word_t      record;
+  word_t      value;
+  pkt_bytes_t p;
+  int         mark;
+  int         hec_before;
+
+  sync_host(0, 7'd5, 7'd0, record);
+  check(record == 32'h0000_0105, $sformatf("sync op on an empty record returned %08h", record));
+  sync_host(1, 7'd40, 7'd0, record);
+
+  access("write 0010", 0, PktWrite, 16'h0010, 32'h1234_5678, '0, NodeOk, '0, 1'b1, h);
+  check(inst_value('h10) == 32'h1234_5678, "write 0010 not applied");
+  access("read 0010", 0, PktRead, 16'h0010, '0, '0, NodeOk, 32'h1234_5678, 1'b1, h);
+  access("cas match", 0, PktCas, 16'h0010, 32'h1234_5678, 32'hAAAA_5555, NodeOk, 32'h1234_5678,
+         1'b1, h);
+  check(inst_value('h10) == 32'hAAAA_5555, "cas match not applied");
+  access("cas mismatch", 0, PktCas, 16'h0010, 32'h0, 32'h1, NodeCasMismatch, 32'hAAAA_5555, 1'b1,
+         h);
+  check(inst_value('h10) == 32'hAAAA_5555, "cas mismatch wrote");
+
+  // Clear-on-read register through host 1
+  inst_regs[ClearOnRead] = 32'h77;
+  mark = observed.size();
+  h = req_hdr(1, PktRead, 16'(ClearOnRead), 1'b0, next_seq[1]);
+  next_seq[1]++;
+  send(build(h, '0));
+  expect_answer("clear-on-read", h, mark, 1'b1, NodeOk, 1'b0, 32'h77, 1'b1, o);
+  check(o.plain[58], "clear-on-read: effect flag clear");
+  check(inst_value(ClearOnRead) == 0, "clear-on-read not cleared");
+  h.retry = 1'b1;
+  mark = observed.size();
+  send(build(h, '0));
+  expect_answer("clear-on-read retry", h, mark, 1'b1, NodeOk, 1'b1, 32'h77, 1'b1, o);
+  check(o.plain[58], "clear-on-read retry: effect flag clear");
+
+  // Corruption of a request before the node: payload, CRC and header bytes
+  for (int index = 6; index < 16; index++) begin
+    h = req_hdr(0, PktWrite, 16'h0020 + 16'(index), 1'b0, next_seq[0]);
+    p = flip_byte(build(h, {32'hC0DE_0000 + index, 32'h0}), index, 8'(1 << (index & 7)));
+    sent_writes.push_back('{h, 32'hC0DE_0000 + index, 1'b0});
+    mark = observed.size();
+    send(p);
+    wait_answer(h, mark, 1'b0, AnswerWait, o, mark);
+    check(mark == 1, $sformatf("corrupted byte %0d: no answer", index));
+    check(o.hec_ok && !o.crc_ok, $sformatf("corrupted byte %0d: response passes its CRC-16", index));
+    wait_cycles(200);
+    check(writes_of('h20 + index, 32'hC0DE_0000 + index) == 0,
+          $sformatf("corrupted byte %0d: write applied", index));
+  end
+  local_read(2, 16'h8006, value);
+  check(value == 32'd10, $sformatf("CRC_ERRORS %0d after 10 corrupted requests", value));
+
+  // The retry of a corrupted write is applied once
+  h = req_hdr(0, PktWrite, 16'h0030, 1'b1, next_seq[0]);
+  next_seq[0]++;
+  mark = observed.size();
+  send_logged(h, 32'h0BAD_F00D, '0);
+  expect_answer("retry of a corrupted write", h, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  check(inst_value('h30) == 32'h0BAD_F00D, "retry of a corrupted write not applied");
+
+  hec_before = m_hec_errors;
+  mark = observed.size();
+  for (int index = 1; index < 6; index++) begin
+    h = req_hdr(0, PktWrite, 16'h0040, 1'b0, next_seq[0]);
+    p = flip_byte(build(h, {32'h4040_0000 + index, 32'h0}), index, 8'h10);
+    sent_writes.push_back('{h, 32'h4040_0000 + index, 1'b0});
+    send(p);
+    wait_cycles(64);
+  end
+  wait_cycles(200);
+  check(m_hec_errors == hec_before + 5, "model: header corruption not counted");
+  for (int i = mark; i < observed.size(); i++) begin
+    check(!observed[i].hec_ok, "request with a corrupted header answered with a good HEC");
+  end
+  check(writes_of('h40, 32'h4040_0001) + writes_of('h40, 32'h4040_0005) == 0,
+        "write with a corrupted header applied");
+  local_read(2, 16'h8005, value);
+  check(value == 32'(m_hec_errors), $sformatf("HEC_ERRORS %0d, expected %0d", value,
+                                              m_hec_errors));
+
+  // Responses of other nodes pass unchanged, corrupted or not, behind an insertion
+  ack_min = 0;
+  ack_max = 0;
+  h = req_hdr(1, PktWrite, 16'h0050, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  mark = observed.size();
+  send_logged(h, 32'h5050_5050, '0);
+  for (int i = 0; i < 12; i++) begin
+    p = foreign_pkt(1 + (i & 1));
+    if (i % 3 == 0) begin
+      p = flip_byte(p, 6 + (i % 10), 8'h01);
+    end
+    send(p);
+  end
+  expect_answer("write 0050", h, mark, 1'b1, NodeOk, 1'b0, '0, 1'b0, o);
+  ack_max = 3;
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Record rules
+// ===========================================================================
+
+task automatic test_records();
+  hdr_t  h;
+  hdr_t  first;
+  obs_t  o;
+  word_t record;
+  word_t value;
+  int    mark;
+  int    accesses;
+
+  // Sync op on an empty record, then on an existing one
+  sync_host(0, 7'd20, 7'd3, record);
+  check(record == 32'h0000_0114, $sformatf("sync op on an empty record returned %08h", record));
+  access("write 0100", 0, PktWrite, 16'h0101, 32'h0101_0101, '0, NodeOk, '0, 1'b1, h);
+  sync_host(0, 7'd90, 7'd4, record);
+  check(record == 32'h0000_0195, $sformatf("sync op on an existing record returned %08h", record));
+  local_read(2, 16'h8014, value);
+  check(value == 32'h0000_0104, $sformatf("BCAST_RECORD[0] %08h after a sync op", value));
+
+  // Retry of a done write answered from the cache
+  accesses = inst_accesses;
+  h.retry = 1'b1;
+  mark = observed.size();
+  send(build(h, {32'h0101_0101, 32'h0}));
+  expect_answer("retry from the cache", h, mark, 1'b1, NodeOk, 1'b1, '0, 1'b1, o);
+  wait_cycles(100);
+  check(inst_accesses == accesses, "retry from the cache reached the instrument");
+
+  // Retry while queued is answered PENDING
+  ack_min = 60;
+  ack_max = 60;
+  h = req_hdr(0, PktWrite, 16'h0102, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  mark = observed.size();
+  send_logged(h, 32'h0102_0102, '0);
+  expect_answer("slow write", h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_cycles(40);
+  h.retry = 1'b1;
+  mark = observed.size();
+  send_logged(h, 32'h0102_0102, '0);
+  expect_answer("retry while queued", h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  local_read(2, 16'h8008, value);
+  check(value[10:8] == 3'b001, $sformatf("NODE_STATUS %08h with the entry of host 0 busy", value));
+
+  // BUSY for another request of the same host
+  first = h;
+  first.retry = 1'b0;
+  h = req_hdr(0, PktWrite, 16'h0103, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  mark = observed.size();
+  send_logged(h, 32'h0103_0103, '0);
+  expect_answer("BUSY", h, mark, 1'b1, NodeBusy, 1'b0, '0, 1'b1, o);
+  wait_answer(first, 0, 1'b1, AnswerWait, o, mark);
+  check(mark == 1, "slow write never answered FINAL");
+  ack_min = 0;
+  ack_max = 3;
+  wait_cycles(100);
+  check(writes_of('h102, 32'h0102_0102) == 1, "slow write not applied exactly once");
+  check(writes_of('h103, 32'h0103_0103) == 0, "write answered BUSY applied");
+
+  // Host 3 is answered BUSY and changes nothing
+  h = make_hdr(KindRequest, NodeId, 4'd1, 2'd3, PktWrite, 1'b0, 7'd0, 16'h0104);
+  mark = observed.size();
+  send_logged(h, 32'h0104_0104, '0);
+  expect_answer("host 3", h, mark, 1'b1, NodeBusy, 1'b0, '0, 1'b1, o);
+
+  // Sequence wrap over requests that were not done
+  sync_host(1, 7'd10, 7'd0, record);
+  access("write 0110", 1, PktWrite, 16'h0110, 32'h0110_0001, '0, NodeOk, '0, 1'b1, first);
+  @(negedge clk);
+  inst_reset(1'b0);
+  wait_cycles(100);
+  for (int i = 1; i <= 128; i++) begin
+    h = req_hdr(1, PktWrite, 16'h0111, 1'b0, first.seq + 7'(i));
+    send_logged(h, 32'h0111_0000 + i, '0);
+  end
+  wait_cycles(128 * 16 + 100);
+  @(negedge clk);
+  inst_reset(1'b1);
+  wait_cycles(200);
+  local_read(2, 16'h8011, value);
+  check(value == {23'h0, 1'b1, 1'b0, first.seq}, $sformatf(
+        "RECORD[1] %08h after 128 requests answered INST_RESET", value));
+  first.retry = 1'b1;
+  mark = observed.size();
+  send_logged(first, 32'h0110_0002, '0);
+  expect_answer("wrapped retry", first, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_answer(first, mark, 1'b1, AnswerWait, o, mark);
+  twice_ok.push_back(32'h0110_0002);
+  check(mark == 1 && !o.plain[57], "wrapped retry answered from a stale cache");
+  check(inst_value('h110) == 32'h0110_0002, "wrapped retry not applied");
+  next_seq[1] = first.seq + 7'd1;
+
+  // NO_RECORD after a ring-side reset, until a sync op
+  ring_reset(8);
+  wait_sync();
+  h = req_hdr(0, PktWrite, 16'h0120, 1'b1, next_seq[0]);
+  mark = observed.size();
+  send_logged(h, 32'h0120_0120, '0);
+  expect_answer("retry after a ring-side reset", h, mark, 1'b1, NodeNoRecord, 1'b0, '0, 1'b1, o);
+  local_read(2, 16'h8010, value);
+  check(value == 32'h0, $sformatf("RECORD[0] %08h after NO_RECORD", value));
+  h.tag++;
+  mark = observed.size();
+  send_logged(h, 32'h0120_0121, '0);
+  expect_answer("second retry", h, mark, 1'b1, NodeNoRecord, 1'b0, '0, 1'b1, o);
+  sync_host(0, 7'd60, 7'd0, record);
+  check(record == 32'h0000_013C, $sformatf("sync op after NO_RECORD returned %08h", record));
+  check(writes_of('h120, 32'h0120_0120) + writes_of('h120, 32'h0120_0121) == 0,
+        "write answered NO_RECORD applied");
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Node-local registers
+// ===========================================================================
+
+task automatic test_local();
+  hdr_t  h;
+  word_t value;
+  access("NODE_INFO", 0, PktRead, 16'h8000, '0, '0, NodeOk, {16'h0, 8'd1, 2'b00, NodeId}, 1'b1, h);
+  access("GROUP_MASK reset", 0, PktRead, 16'h8001, '0, '0, NodeOk, 32'h0, 1'b1, h);
+  access("DELIN reset", 0, PktRead, 16'h8002, '0, '0, NodeOk, 32'h0000_0607, 1'b1, h);
+  access("BRIDGE_TIMEOUT reset", 0, PktRead, 16'h8003, '0, '0, NodeOk, 32'h0000_0400, 1'b1, h);
+  access("INSERT_LIMIT reset", 0, PktRead, 16'h8004, '0, '0, NodeOk, 32'h0000_0400, 1'b1, h);
+  access("NODE_STATUS", 0, PktRead, 16'h8008, '0, '0, NodeOk, 32'h0000_0002, 1'b1, h);
+  access("GROUP_MASK write", 0, PktWrite, 16'h8001, 32'h8000_0005, '0, NodeOk, '0, 1'b1, h);
+  access("GROUP_MASK read", 1, PktRead, 16'h8001, '0, '0, NodeOk, 32'h8000_0005, 1'b1, h);
+  access("INSERT_LIMIT write", 0, PktWrite, 16'h8004, 32'h0000_0300, '0, NodeOk, '0, 1'b1, h);
+  access("INSERT_LIMIT read", 0, PktRead, 16'h8004, '0, '0, NodeOk, 32'h0000_0300, 1'b1, h);
+  access("NODE_INFO write", 0, PktWrite, 16'h8000, 32'h1, '0, NodeBadReg, '0, 1'b1, h);
+  access("HEC_ERRORS write", 0, PktWrite, 16'h8005, 32'h1, '0, NodeBadReg, '0, 1'b1, h);
+  access("missing read", 0, PktRead, 16'h8009, '0, '0, NodeBadReg, '0, 1'b1, h);
+  access("missing write", 0, PktWrite, 16'h8020, 32'h1, '0, NodeBadReg, '0, 1'b1, h);
+  access("missing read FFFF", 1, PktRead, 16'hFFFF, '0, '0, NodeBadReg, '0, 1'b1, h);
+  access("GROUP_MASK cas match", 0, PktCas, 16'h8001, 32'h8000_0005, 32'h0000_0006, NodeOk,
+         32'h8000_0005, 1'b1, h);
+  access("GROUP_MASK cas mismatch", 0, PktCas, 16'h8001, 32'h8000_0005, 32'h0000_0007,
+         NodeCasMismatch, 32'h0000_0006, 1'b1, h);
+  access("GROUP_MASK after cas", 1, PktRead, 16'h8001, '0, '0, NodeOk, 32'h0000_0006, 1'b1, h);
+  access("RECORD[0]", 1, PktRead, 16'h8010, '0, '0, NodeOk, {23'h0, 1'b1, 1'b1, next_seq[0] - 7'd1},
+         1'b1, h);
+  access("BCAST_RECORD[2]", 1, PktRead, 16'h8016, '0, '0, NodeOk, 32'h0, 1'b1, h);
+  access("CRC_ERRORS", 1, PktRead, 16'h8006, '0, '0, NodeOk, 32'h0, 1'b1, h);
+  access("INSERT_DROPS", 1, PktRead, 16'h8007, '0, '0, NodeOk, 32'h0, 1'b1, h);
+
+  // NODE_STATUS with two entries busy
+  ack_min = 80;
+  ack_max = 80;
+  h = req_hdr(0, PktWrite, 16'h0200, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  send_logged(h, 32'h0200_0200, '0);
+  h = req_hdr(1, PktRead, 16'h0201, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  send(build(h, '0));
+  wait_cycles(64);
+  local_read(2, 16'h8008, value);
+  check(value == 32'h0000_0302, $sformatf("NODE_STATUS %08h with hosts 0 and 1 busy", value));
+  ack_min = 0;
+  ack_max = 3;
+  wait_cycles(1200);
+  access("NODE_STATUS idle", 2, PktRead, 16'h8008, '0, '0, NodeOk, 32'h0000_0002, 1'b1, h);
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Insertion and drain under load
+// ===========================================================================
+
+task automatic test_insert();
+  hdr_t  h;
+  hdr_t  held;
+  obs_t  o;
+  word_t value;
+  word_t record;
+  int    mark;
+
+  sync_host(0, 7'd0, 7'd0, record);
+  sync_host(1, 7'd0, 7'd0, record);
+  sync_host(2, 7'd0, 7'd0, record);
+
+  // Full load with one idle in eight packets
+  fill_mode       = 1;
+  fill_idle_every = 7;
+  for (int round = 0; round < 12; round++) begin
+    for (int host = 0; host < 3; host++) begin
+      h = req_hdr(host, PktWrite, 16'(16'h0300 + 16 * host + round), 1'b0, next_seq[host]);
+      next_seq[host]++;
+      send_logged(h, 32'h0300_0000 + 256 * host + round, '0);
+    end
+    wait_cycles(200 + $urandom_range(100, 0));
+  end
+  wait_cycles(600);
+
+  // Insertion limit: both PENDING answers pass first, then no idle and no
+  // PENDING reaches the buffer after the first FINAL is inserted
+  set_local(16'h8004, 32'd40);
+  fill_mode       = 0;
+  fill_idle_every = 0;
+  wait_cycles(100);
+  ack_min = 30;
+  ack_max = 30;
+  h = req_hdr(1, PktWrite, 16'h0340, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  mark = observed.size();
+  send_logged(h, 32'h0340_0340, '0);
+  held = req_hdr(0, PktWrite, 16'h0341, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  send_logged(held, 32'h0341_0341, '0);
+  fill_mode = 1;
+  expect_answer("write before the limit", h, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  check(o.inserted, "write before the limit not inserted");
+  wait_cycles(400);
+  foreach (exp_insert_valid[i]) begin
+    if (exp_insert_valid[i] && (cycle - exp_insert_time[i] > 40 + 64)) begin
+      exp_insert_valid[i] = 1'b0;
+      m_insert_drops++;
+    end
+  end
+  check(m_insert_drops == 1, "the held response was not due for a drop");
+  fill_mode = 0;
+  wait_cycles(200);
+  check(writes_of('h341, 32'h0341_0341) == 1, "held write not applied");
+  local_read(2, 16'h8007, value);
+  check(value == 32'd1, $sformatf("INSERT_DROPS %0d after one drop", value));
+  held.retry = 1'b1;
+  mark = observed.size();
+  send(build(held, {32'h0341_0341, 32'h0}));
+  expect_answer("retry of a dropped response", held, mark, 1'b1, NodeOk, 1'b1, '0, 1'b1, o);
+  check(!o.inserted, "retry of a dropped response not answered in place");
+  set_local(16'h8004, 32'h400);
+  ack_max = 3;
+  check(inserts_seen > 30, $sformatf("only %0d insertions", inserts_seen));
+  check(buffered_seen > 30, $sformatf("only %0d packets buffered", buffered_seen));
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Broadcast
+// ===========================================================================
+
+task automatic test_bcast();
+  hdr_t  h;
+  hdr_t  ack;
+  obs_t  o;
+  word_t record;
+  word_t value;
+  int    mark;
+  int    accesses;
+
+  sync_host(2, 7'd0, 7'd9, record);
+  set_local(16'h8001, 32'h0000_0004);
+
+  // Member applies and acknowledges
+  h = make_hdr(KindBroadcast, 6'd2, 4'd7, 2'd2, PktWrite, 1'b0, 7'd10, 16'h0123);
+  ack = h;
+  ack.kind = KindResponse;
+  ack.node = NodeId;
+  mark = observed.size();
+  send_logged(h, 32'h0000_ABCD, '0);
+  expect_answer("broadcast acknowledgement", ack, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  check(o.inserted, "broadcast acknowledgement not inserted");
+  wait_cycles(50);
+  check(writes_of('h123, 32'h0000_ABCD) == 1, "broadcast not applied once");
+
+  // Retry of the applied broadcast: acknowledged again, not written
+  accesses = inst_accesses;
+  h.retry   = 1'b1;
+  ack.retry = 1'b1;
+  mark = observed.size();
+  send(build(h, {32'h0000_ABCD, 32'h0}));
+  expect_answer("broadcast retry", ack, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_cycles(100);
+  check(inst_accesses == accesses, "broadcast retry reached the instrument");
+
+  // Non-member records the broadcast and does not answer
+  h = make_hdr(KindBroadcast, 6'd3, 4'd8, 2'd2, PktWrite, 1'b0, 7'd11, 16'h0124);
+  send_logged(h, 32'h0000_1111, '0);
+  wait_cycles(300);
+  check(writes_of('h124, 32'h0000_1111) == 0, "non-member applied a broadcast");
+  local_read(0, 16'h8016, value);
+  check(value == 32'h0000_010B, $sformatf("BCAST_RECORD[2] %08h after a non-member broadcast",
+                                          value));
+
+  // Retry without a broadcast record: NO_RECORD acknowledgement
+  h = make_hdr(KindBroadcast, 6'd2, 4'd9, 2'd1, PktWrite, 1'b1, 7'd3, 16'h0125);
+  ack = h;
+  ack.kind = KindResponse;
+  ack.node = NodeId;
+  mark = observed.size();
+  send_logged(h, 32'h0000_2222, '0);
+  expect_answer("broadcast retry without record", ack, mark, 1'b1, NodeNoRecord, 1'b0, '0, 1'b1,
+                o);
+
+  // Broadcast to a node-local register
+  h = make_hdr(KindBroadcast, 6'd2, 4'd10, 2'd2, PktWrite, 1'b0, 7'd12, 16'h8004);
+  ack = h;
+  ack.kind = KindResponse;
+  ack.node = NodeId;
+  mark = observed.size();
+  send(build(h, {32'h0000_0500, 32'h0}));
+  expect_answer("broadcast to INSERT_LIMIT", ack, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  local_read(0, 16'h8004, value);
+  check(value == 32'h0000_0500, $sformatf("INSERT_LIMIT %08h after a broadcast", value));
+
+  // Wrap as a non-member, then the retry of the wrapped number as a member
+  h = make_hdr(KindBroadcast, 6'd2, 4'd11, 2'd2, PktWrite, 1'b0, 7'd13, 16'h0126);
+  mark = observed.size();
+  send_logged(h, 32'h0126_0001, '0);
+  ack = h;
+  ack.kind = KindResponse;
+  ack.node = NodeId;
+  expect_answer("broadcast 13", ack, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  for (int i = 1; i <= 128; i++) begin
+    h = make_hdr(KindBroadcast, 6'd3, 4'(i), 2'd2, PktWrite, 1'b0, 7'(13 + i), 16'h0127);
+    send_logged(h, 32'h0127_0000 + i, '0);
+  end
+  wait_cycles(128 * 16 + 200);
+  set_local(16'h8001, 32'h0000_0008);
+  h = make_hdr(KindBroadcast, 6'd3, 4'd12, 2'd2, PktWrite, 1'b1, 7'd13, 16'h0126);
+  ack = h;
+  ack.kind = KindResponse;
+  ack.node = NodeId;
+  mark = observed.size();
+  send_logged(h, 32'h0126_0002, '0);
+  expect_answer("retry after a wrap as non-member", ack, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_cycles(100);
+  check(writes_of('h126, 32'h0126_0002) == 1, "retry after a wrap matched a stale record");
+  for (int i = 1; i <= 128; i++) begin
+    check(writes_of('h127, 32'h0127_0000 + i) == 0, "non-member applied a broadcast");
+  end
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Delineation
+// ===========================================================================
+
+// Own reads with varying headers, so every packet is converted in SYNC
+task automatic send_reads(int count);
+  hdr_t h;
+  for (int i = 0; i < count; i++) begin
+    h = req_hdr(2, PktRead, 16'h8000, 1'b0, next_seq[2]);
+    next_seq[2]++;
+    send(build(h, '0));
+  end
+endtask
+
+// Cycles from now until the next own conversion on the output
+task automatic time_to_convert(int start, output int taken);
+  int mark;
+  int waited;
+  mark   = observed.size();
+  waited = 0;
+  taken  = -1;
+  while ((taken < 0) && (waited < 2000)) begin
+    for (int i = mark; i < observed.size(); i++) begin
+      if ((taken < 0) && !observed[i].inserted) begin
+        taken = observed[i].cycle - Latency - start;
+      end
+    end
+    @(negedge clk);
+    waited++;
+  end
+endtask
+
+task automatic garbage(int count);
+  byte_t b;
+  for (int i = 0; i < count; i++) begin
+    b = 8'($urandom());
+    if (b == {2'b01, NodeId}) begin
+      b = 8'h00;
+    end
+    drive_q.push_back(b);
+  end
+endtask
+
+task automatic test_delin();
+  int         taken;
+  int         start;
+  int         limit;
+  pkt_bytes_t p;
+  limit = (6 + 1) * 16;
+
+  // From HUNT after reset
+  ring_reset(4);
+  drive_q.delete();
+  start = cycle + 1;
+  send_reads(40);
+  time_to_convert(start, taken);
+  $display("NOTE    SYNC from HUNT: first conversion after %0d bytes", taken);
+  check((taken >= 0) && (taken <= limit), $sformatf(
+        "first conversion from HUNT after %0d bytes, limit %0d", taken, limit));
+  wait_cycles(40 * 16);
+
+  for (int burst = 0; burst < 6; burst++) begin
+    drain(0);
+    garbage(16 * 9 + $urandom_range(40, 1));
+    @(negedge clk);
+    start = cycle + drive_q.size();
+    send_reads(40);
+    time_to_convert(start, taken);
+    $display("NOTE    garbage burst %0d: first conversion %0d bytes after its end", burst, taken);
+    check((taken >= 0) && (taken <= limit), $sformatf(
+          "garbage burst %0d: first conversion %0d bytes after its end, limit %0d", burst, taken,
+          limit));
+    wait_cycles(40 * 16);
+  end
+
+  // One dropped and one duplicated byte in a foreign packet
+  for (int slip = 0; slip < 4; slip++) begin
+    drain(0);
+    p = foreign_pkt(0);
+    for (int i = 0; i < 16; i++) begin
+      if (i != 8) begin
+        drive_q.push_back(byte_of(p, i));
+      end else if (slip & 1) begin
+        drive_q.push_back(byte_of(p, i));
+        drive_q.push_back(byte_of(p, i));
+      end
+    end
+    @(negedge clk);
+    start = cycle + drive_q.size();
+    send_reads(40);
+    time_to_convert(start, taken);
+    $display("NOTE    %s byte: first conversion %0d bytes after the slip",
+             (slip & 1) ? "duplicated" : "dropped", taken);
+    check((taken >= 0) && (taken <= limit), $sformatf(
+          "%s byte: first conversion %0d bytes after the slip, limit %0d",
+          (slip & 1) ? "duplicated" : "dropped", taken, limit));
+    wait_cycles(40 * 16);
+  end
+
+  // DELTA of 2 and ALPHA of 3 from the register
+  set_local(16'h8002, 32'h0000_0203);
+  drain(0);
+  garbage(16 * 5 + 3);
+  @(negedge clk);
+  start = cycle + drive_q.size();
+  send_reads(20);
+  time_to_convert(start, taken);
+  check((taken >= 0) && (taken <= 3 * 16), $sformatf(
+        "DELTA 2: first conversion %0d bytes after garbage, limit 48", taken));
+  wait_cycles(30 * 16);
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Bridge timeout
+// ===========================================================================
+
+task automatic stalled_phase(string what, int phase);
+  hdr_t h;
+  hdr_t other;
+  obs_t o;
+  int   mark;
+  int   waited;
+  word_t data;
+  data = 32'hB000_0000 + phase;
+  h = req_hdr(0, PktWrite, 16'(16'h0400 + phase), 1'b0, next_seq[0]);
+  next_seq[0]++;
+  if (phase == 0) begin
+    @(negedge clk);
+    inst_clock(1'b0);
+  end else begin
+    ack_min = 1000;
+    ack_max = 1000;
+  end
+  mark = observed.size();
+  send_logged(h, data, '0);
+  expect_answer({what, ": PENDING"}, h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  if (phase != 0) begin
+    waited = 0;
+    while (!inst_req && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(inst_req, {what, ": request never raised"});
+    @(negedge clk);
+    inst_clock(1'b0);
+  end
+  wait_cycles(300);
+
+  // Other hosts are told STALLED, the stalled request PENDING
+  other = req_hdr(1, PktWrite, 16'(16'h0410 + phase), 1'b0, next_seq[1]);
+  next_seq[1]++;
+  mark = observed.size();
+  send_logged(other, 32'hB100_0000 + phase, '0);
+  expect_answer({what, ": other host"}, other, mark, 1'b1, NodeStalled, 1'b0, '0, 1'b1, o);
+  h.retry = 1'b1;
+  mark = observed.size();
+  send_logged(h, data, '0);
+  expect_answer({what, ": retry"}, h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_cycles(100);
+  ack_min = 0;
+  ack_max = 2;
+  @(negedge clk);
+  inst_clock(1'b1);
+  h.retry = 1'b0;
+  wait_answer(h, 0, 1'b1, AnswerWait, o, mark);
+  check(mark == 1, {what, ": no FINAL after the clock restarted"});
+  if (mark == 1) begin
+    if (phase == 0) begin
+      check(o.plain[62:59] == NodeBridgeTmo, $sformatf("%s: code %0d, expected BRIDGE_TIMEOUT",
+                                                        what, o.plain[62:59]));
+    end else begin
+      check(o.plain[62:59] == NodeOk, $sformatf("%s: code %0d, expected OK", what,
+                                                o.plain[62:59]));
+    end
+  end
+  wait_cycles(200);
+  check(writes_of(16'h0400 + phase, data) == (phase == 0 ? 0 : 1),
+        $sformatf("%s: write applied %0d times", what, writes_of(16'h0400 + phase, data)));
+  check(writes_of(16'h0410 + phase, 32'hB100_0000 + phase) == 0,
+        {what, ": write answered STALLED applied"});
+endtask
+
+task automatic test_bridge();
+  hdr_t  h;
+  obs_t  o;
+  word_t record;
+  int    mark;
+  int    waited;
+  sync_host(0, 7'd0, 7'd0, record);
+  sync_host(1, 7'd0, 7'd0, record);
+  set_local(16'h8003, 32'd64);
+
+  stalled_phase("clock stopped before the hand-over", 0);
+  access("write after a bridge timeout", 1, PktWrite, 16'h0420, 32'hB200_0000, '0, NodeOk, '0,
+         1'b1, h);
+  stalled_phase("clock stopped after inst_req_o rose", 1);
+  access("write after a stopped access", 1, PktWrite, 16'h0421, 32'hB200_0001, '0, NodeOk, '0,
+         1'b1, h);
+
+  // Clock stopped in the acknowledge cycle: the outcome is the access's own
+  ack_min = 5;
+  ack_max = 5;
+  h = req_hdr(0, PktWrite, 16'h0430, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  mark = observed.size();
+  send_logged(h, 32'hB300_0000, '0);
+  waited = 0;
+  while (!(inst_req && inst_ack) && (waited < 1000)) begin
+    @(posedge inst_clk);
+    waited++;
+  end
+  #1;
+  inst_clock(1'b0);
+  wait_cycles(400);
+  ack_min = 0;
+  ack_max = 2;
+  @(negedge clk);
+  inst_clock(1'b1);
+  wait_answer(h, mark, 1'b1, AnswerWait, o, waited);
+  check(waited == 1 && o.plain[62:59] == NodeOk, "write stopped in its acknowledge: not OK");
+  wait_cycles(200);
+  check(writes_of('h430, 32'hB300_0000) == 1, "write stopped in its acknowledge: not applied once");
+
+  // A slow instrument past the timeout: the access completes normally
+  ack_min = 100;
+  ack_max = 100;
+  h = req_hdr(0, PktWrite, 16'h0440, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  mark = observed.size();
+  send_logged(h, 32'hB400_0000, '0);
+  wait_answer(h, mark, 1'b1, AnswerWait, o, waited);
+  check(waited == 1 && o.plain[62:59] == NodeOk, "slow write past the timeout: not OK");
+  ack_min = 0;
+  ack_max = 3;
+  wait_cycles(200);
+  check(writes_of('h440, 32'hB400_0000) == 1, "slow write past the timeout: not applied once");
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Resets in mid-traffic
+// ===========================================================================
+
+task automatic traffic(int count);
+  hdr_t h;
+  int   host;
+  for (int i = 0; i < count; i++) begin
+    host = $urandom_range(2, 0);
+    h = req_hdr(host, PktWrite, 16'(16'h0500 + $urandom_range(15, 0)), 1'b0, next_seq[host]);
+    next_seq[host]++;
+    send_logged(h, $urandom(), '0);
+    send(foreign_pkt($urandom_range(2, 0)));
+  end
+endtask
+
+task automatic test_reset();
+  hdr_t  h;
+  obs_t  o;
+  word_t record;
+  int    mark;
+  for (int host = 0; host < 3; host++) begin
+    sync_host(host, 7'd0, 7'd0, record);
+  end
+  ack_min = 10;
+  ack_max = 30;
+
+  // Ring side alone, with an access in the first cycle after it ends
+  fill_mode = 2;
+  traffic(10);
+  wait_cycles(100 + $urandom_range(60, 0));
+  ring_reset(20);
+  drive_q.delete();
+  h = req_hdr(0, PktWrite, 16'h0510, 1'b0, 7'd1);
+  send_logged(h, 32'h0510_0510, '0);
+  fill_mode = 0;
+  wait_sync();
+  check(writes_of('h510, 32'h0510_0510) == 0, "request in HUNT applied");
+  for (int host = 0; host < 3; host++) begin
+    sync_host(host, 7'd0, 7'd0, record);
+  end
+  access("write after a ring-side reset", 0, PktWrite, 16'h0511, 32'h0511_0511, '0, NodeOk, '0,
+         1'b1, h);
+
+  // Instrument side alone, with an access at its release
+  fill_mode = 2;
+  traffic(10);
+  wait_cycles(60 + $urandom_range(60, 0));
+  @(negedge clk);
+  inst_reset(1'b0);
+  traffic(4);
+  wait_cycles(300);
+  drain(0);
+  h = req_hdr(1, PktWrite, 16'h0520, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  mark = observed.size();
+  send_logged(h, 32'h0520_0520, '0);
+  wait_cycles(5);
+  inst_reset(1'b1);
+  wait_answer(h, mark, 1'b1, AnswerWait, o, mark);
+  check(mark == 1, "request at the instrument reset release: no FINAL");
+  fill_mode = 0;
+  wait_cycles(600);
+  access("write after an instrument reset", 2, PktWrite, 16'h0521, 32'h0521_0521, '0, NodeOk, '0,
+         1'b1, h);
+  ack_min = 0;
+  ack_max = 3;
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Random traffic
+// ===========================================================================
+
+task automatic random_host(int host, int count);
+  hdr_t       h;
+  obs_t       o;
+  bit         found;
+  int         mark;
+  int         choice;
+  pkt_op_e    op;
+  reg_addr_t  addr;
+  word_t      word0;
+  word_t      word1;
+  pkt_bytes_t p;
+  for (int n = 0; n < count; n++) begin
+    choice = $urandom_range(99, 0);
+    if (choice < 40) begin
+      op = PktWrite;
+    end else if (choice < 65) begin
+      op = PktRead;
+    end else if (choice < 85) begin
+      op = PktCas;
+    end else begin
+      op = PktRead;
+    end
+    addr  = (choice >= 85) ? 16'(16'h8000 + $urandom_range(6, 0)) :
+        16'(16'h0600 + $urandom_range(7, 0));
+    word0 = (op == PktCas) ? inst_value(int'(addr[14:0])) ^ (($urandom_range(3, 0) == 0) ? 1 : 0) :
+        $urandom();
+    word1 = (op == PktCas) ? $urandom() : 32'h0;
+    if (op == PktRead) begin
+      word0 = '0;
+    end
+    h = req_hdr(host, op, addr, 1'b0, next_seq[host]);
+    next_seq[host]++;
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      if (attempt != 0) begin
+        h.retry = 1'b1;
+        h.tag   = h.tag + 4'd1;
+      end
+      p = build(h, {word0, word1});
+      if ($urandom_range(9, 0) == 0) begin
+        p = flip_byte(p, $urandom_range(15, 1), 8'(1 << $urandom_range(7, 0)));
+      end
+      if ((op == PktWrite) && !addr[15]) begin
+        sent_writes.push_back('{h, word0, 1'b0});
+      end
+      mark = observed.size();
+      send(p);
+      wait_answer(h, mark, 1'b1, 600 + $urandom_range(400, 0), o, found);
+      if (found && o.crc_ok) begin
+        if ((o.plain[62:59] == NodeNoRecord) || (o.plain[62:59] == NodeBusy)) begin
+          // A sync op restarts the pair
+          sync_host(host, 7'($urandom()), 7'd0, word0);
+        end
+        break;
+      end
+    end
+    wait_cycles($urandom_range(60, 0));
+  end
+endtask
+
+task automatic test_random();
+  word_t record;
+  int    count;
+  count = 60;
+  void'($value$plusargs("COUNT=%d", count));
+  for (int host = 0; host < 3; host++) begin
+    sync_host(host, 7'($urandom()), 7'd0, record);
+  end
+  fill_mode       = 2;
+  fill_idle_every = 3;
+  ack_min         = 0;
+  ack_max         = 20;
+  fork
+    random_host(0, count);
+    random_host(1, count);
+    random_host(2, count);
+  join
+  ack_max = 3;
+  $display("NOTE    random: %0d instrument accesses, %0d writes logged", inst_accesses,
+           write_log.size());
+  finish_checks(1'b1);
+endtask
