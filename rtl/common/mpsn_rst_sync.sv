@@ -12,17 +12,28 @@ module mpsn_rst_sync #(
     output logic rst_no
 );
 
-  logic [Stages-1:0] stage_q;
+  // The output stage is a variable of its own, so the stages read as data
+  // and the flop that drives downstream resets stay apart for lint.
+  logic [Stages-2:0] stage_q;
+  logic              out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
     end else begin
-      stage_q <= {stage_q[Stages-2:0], 1'b1};
+      stage_q <= (Stages - 1)'({stage_q, 1'b1});
     end
   end
 
-  assign rst_no = stage_q[Stages-1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= 1'b0;
+    end else begin
+      out_q <= stage_q[Stages-2];
+    end
+  end
+
+  assign rst_no = out_q;
 
   `MPSN_ASSERT_INIT(c_stages, Stages >= 2)
 

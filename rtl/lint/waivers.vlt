@@ -9,6 +9,11 @@
 // as an asynchronous control and as data is still reported.
 lint_off -rule SYNCASYNCNET -file "*" -match "*flopped as both synchronous and async: '*rst_n*'"
 
+// The output flop of the reset synchronizer drives asynchronous resets and
+// the disable iff term of every assertion downstream, which the linter also
+// counts as a synchronous use. Only that flop is waived.
+lint_off -rule SYNCASYNCNET -file "*/mpsn_rst_sync.sv" -match "*flopped as both synchronous and async: '*.out_q'"
+
 // The package holds constants for the controller and the node, and every
 // build uses only part of them.
 lint_off -rule UNUSEDPARAM -file "*/mpsn_pkg.sv"
