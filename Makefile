@@ -35,6 +35,7 @@ $(call build, common_ram_1r1w,      $(COMMON),           mpsn_ram_1r1w,      Dep
 $(call build, common_ram_1p_wide,   $(COMMON) $(MODELS), mpsn_ram_1p,        Depth=512 Width=128, MPSN_ASAP7_MACROS)
 $(call build, common_ram_1p_narrow, $(COMMON) $(MODELS), mpsn_ram_1p,        Depth=512 Width=40,  MPSN_ASAP7_MACROS)
 $(call build, common_ram_1r1w_bank, $(COMMON) $(MODELS), mpsn_ram_1r1w,      Depth=512 Width=80,  MPSN_ASAP7_MACROS)
+$(call build, mpsn_node,            rtl/mpsn_node.f,     mpsn_node)
 
 # Black boxes of the elaboration check, with the macros only where used
 CLOCK_GATE := mpsn_clock_gate
@@ -96,9 +97,25 @@ test-long:
 .PHONY: mutants
 MUTANTS ?=
 mutants:
-	$(PYTHON) dv/mutants/run.py --list dv/tests.list --jobs $(JOBS) \
+	$(PYTHON) dv/mutants/run.py --list dv/tests.list --list dv/mutants/tests/tests.list \
+	  --jobs $(JOBS) \
 	  --sim '$(SIM) $(SIM_FLAGS)' --dut '$(SIM_DUT)' --fail-pattern '$(SIM_FAIL)' \
 	  --out $(abspath $(BUILD_DIR))/mutants $(MUTANTS)
+
+# Line and branch coverage of the RTL over the CI tests, against 90 %
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage/run.py --list dv/tests.list --jobs $(JOBS) --target 90 \
+	  --exclusions dv/coverage/exclusions.txt --out $(abspath $(BUILD_DIR))/coverage \
+	  --build '$(COV_BUILD)' --run '$(COV_RUN)' --merge '$(COV_MERGE)' \
+	  --annotate '$(COV_ANNOTATE)' $(TESTS)
+
+# Proofs of dv/formal, each in its own folder
+.PHONY: formal
+PROOFS ?=
+formal:
+	$(PYTHON) dv/formal/run.py --jobs $(JOBS) --out $(abspath $(BUILD_DIR))/formal \
+	  --sby '$(FORMAL_RUN)' $(PROOFS)
 
 model:
 	@if [[ ! -f dv/protocol/Makefile ]]; then \

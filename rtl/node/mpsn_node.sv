@@ -191,7 +191,8 @@ module mpsn_node
 
   `MPSN_ASSERT_KNOWN(RingOutKnownInSync, (delin_state == DelinSync) ? ring_data_o : 8'h00, clk_i,
                      rst_n)
-  `MPSN_ASSERT(BridgeHandshakeHeld, req_valid && !req_ready |=> req_valid, clk_i, rst_n)
+  `MPSN_ASSERT(BridgeHandshakeHeld, req_valid && !req_ready && !inst_reset |=> req_valid, clk_i,
+               rst_n)
   `MPSN_ASSERT(RspAfterReq, rsp_valid |-> !req_valid, clk_i, rst_n)
 
 endmodule

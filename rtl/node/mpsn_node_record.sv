@@ -235,6 +235,13 @@ module mpsn_node_record
         req_q.word0  <= issue_entry.word0;
         req_q.word1  <= issue_entry.word1;
         serve_host_q <= issue_host;
+      end else if (req_valid_q && inst_reset_i) begin
+        // An offer not yet taken ends the same way. Waiting for the link
+        // would hang the entry while the instrument clock stays stopped.
+        req_valid_q     <= 1'b0;
+        rsp_pend_q      <= 1'b1;
+        rsp_hold_q      <= '0;
+        rsp_hold_q.code <= NodeInstReset;
       end else if (req_valid_q && req_ready_i) begin
         req_valid_q <= 1'b0;
       end
@@ -485,8 +492,17 @@ module mpsn_node_record
 
   `MPSN_ASSERT_KNOWN(ReqValidKnown, req_valid_o, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(RspValidKnown, rsp_valid_i, clk_i, rst_ni)
-  `MPSN_ASSERT(ReqStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o), clk_i,
-               rst_ni)
+`ifndef SYNTHESIS
+  logic offer_waits;
+  logic offer_ended;
+
+  assign offer_waits = req_valid_o && !req_ready_i && !inst_reset_i;
+  assign offer_ended = !req_valid_o && rsp_pend_q && (rsp_hold_q.code == NodeInstReset);
+`endif
+
+  `MPSN_ASSERT(ReqStable, offer_waits |=> req_valid_o && $stable(req_o), clk_i, rst_ni)
+  `MPSN_ASSERT(ReqWithdrawn, req_valid_o && inst_reset_i |=> offer_ended, clk_i, rst_ni)
+  `MPSN_ASSERT(ReadyOnlyWithLink, req_ready_i |-> !inst_reset_i, clk_i, rst_ni)
   `MPSN_ASSERT(RspOnlyInFlight, rsp_valid_i |-> inflight_q || (req_valid_q && req_ready_i), clk_i,
                rst_ni)
   `MPSN_ASSERT(NoRspWhilePending, rsp_valid_i |-> !rsp_pend_q, clk_i, rst_ni)
