@@ -185,10 +185,18 @@ module mpsn_tb_top #(
   // Port assertions
   // ===========================================================================
 
-  a_ready_in_reset: assert property (@(posedge clk) !rst_n |-> !apb_if.pready)
+  // Each reset check starts at the second edge of a reset, because a run that
+  // starts from a random state with the reset already low has no reset edge.
+  bit reset_held = 1'b0;
+
+  always @(posedge clk) begin
+    reset_held <= !rst_n;
+  end
+
+  a_ready_in_reset: assert property (@(posedge clk) !rst_n && reset_held |-> !apb_if.pready)
     else tb_error("pready_o high while the core is in reset");
 
-  a_tx_in_reset: assert property (@(posedge clk) !rst_n |-> ring_tx == '0)
+  a_tx_in_reset: assert property (@(posedge clk) !rst_n && reset_held |-> ring_tx == '0)
     else tb_error("ring transmit bytes not zero while the core is in reset");
 
   a_apb_known: assert property (@(posedge clk) (rst_n && apb_if.psel && apb_if.penable)

@@ -25,11 +25,16 @@ module mpsn_csr
     output logic         [NumRings-1:0]               resync_o,
     output logic         [NumRings-1:0][NumNodes-1:0] failed_clear_o,
     output logic         [TickDivW-1:0]               tick_div_o,
-    output logic                                      irq_o
+    output logic                                      irq_o,
+    input  word_t                                     seq_rdata_i = '0,
+    input  logic                                      seq_done_i = 1'b0
 );
 
   localparam int unsigned HalfNodes = NumNodes / 2;
   localparam logic [NodeCountW-1:0] NodesMax = NodeCountW'(NumNodes);
+
+  // The sequencer decodes its own registers from word index 0x100 up
+  localparam csr_index_t SeqRegBase = 10'h100;
 
   // ===========================================================================
   // Write decode
@@ -215,6 +220,7 @@ module mpsn_csr
       irq_set.ring_down[r]   = ring_status_i[r].down && !down_seen_q[r];
       irq_set.node_failed[r] = |(ring_status_i[r].failed & ~failed_seen_q[r]);
     end
+    irq_set.seq_done = SeqPresent && seq_done_i;
   end
 
   assign irq_clear = (csr_write_i && (csr_addr_i == RegIrqStatus)) ? csr_wdata_i[IrqW-1:0] : '0;
@@ -249,7 +255,9 @@ module mpsn_csr
 
   always_comb begin
     csr_rdata_o = '0;
-    if (csr_addr_i[CsrIndexW-1:2] == RegRingStatus[CsrIndexW-1:2]) begin
+    if (csr_addr_i >= SeqRegBase) begin
+      csr_rdata_o = SeqPresent ? seq_rdata_i : '0;
+    end else if (csr_addr_i[CsrIndexW-1:2] == RegRingStatus[CsrIndexW-1:2]) begin
       csr_rdata_o[1:0]  = ring_status_i[csr_addr_i[1:0]].delin;
       csr_rdata_o[4]    = ring_status_i[csr_addr_i[1:0]].down;
       csr_rdata_o[5]    = ring_status_i[csr_addr_i[1:0]].resync;
@@ -304,9 +312,10 @@ module mpsn_csr
 
   `MPSN_ASSERT(NoReadAndWrite, !(csr_read_i && csr_write_i), clk_i, rst_ni)
   `MPSN_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_mask_q)), clk_i, rst_ni)
-  `MPSN_ASSERT(UnbuiltCausesClear,
-               !irq_status_q.fault_record && !irq_status_q.fault_overflow && !irq_status_q.seq_done,
-               clk_i, rst_ni)
+  `MPSN_ASSERT(
+      UnbuiltCausesClear,
+      !irq_status_q.fault_record && !irq_status_q.fault_overflow && (SeqPresent || !irq_status_q.seq_done),
+      clk_i, rst_ni)
   `MPSN_ASSERT(ClearAfterWrite,
                |failed_clear_o |-> $past
                (csr_write_i && (csr_addr_i[CsrIndexW-1:3] == RegFailed[CsrIndexW-1:3])), clk_i,
