@@ -1875,6 +1875,17 @@ module mpsn_node_tb;
     wait_cycles(cycles);
   endtask
 
+  // Drops the queued packets but lets the one on the wire finish, so the
+  // next packet sent starts at the locked phase. Every packet queued is 16
+  // bytes, so the bytes left of the one on the wire are the queue size
+  // modulo 16.
+  task automatic drain_queued(output int rest);
+    rest = drive_q.size() % 16;
+    while (drive_q.size() > rest) begin
+      void'(drive_q.pop_back());
+    end
+  endtask
+
   // ===========================================================================
   // End of test checks
   // ===========================================================================

@@ -706,6 +706,7 @@ task automatic test_reset();
   obs_t  o;
   word_t record;
   int    mark;
+  int    rest;
   for (int host = 0; host < 3; host++) begin
     sync_host(host, 7'd0, 7'd0, record);
   end
@@ -737,12 +738,12 @@ task automatic test_reset();
   inst_reset(1'b0);
   traffic(4);
   wait_cycles(300);
-  drain(0);
+  drain_queued(rest);
   h = req_hdr(1, PktWrite, 16'h0520, 1'b0, next_seq[1]);
   next_seq[1]++;
   mark = observed.size();
   send_logged(h, 32'h0520_0520, '0);
-  wait_cycles(5);
+  wait_cycles(rest + 5);
   inst_reset(1'b1);
   wait_answer(h, mark, 1'b1, AnswerWait, o, mark);
   check(mark == 1, "request at the instrument reset release: no FINAL");
