@@ -1,0 +1,287 @@
+===============================================
+Marengo-PSN Design Review
+===============================================
+
+.. sectnum::
+
+Review Table
+============
+
+The plan was reviewed before design work by working concrete cases through
+it: requests that meet on one register or resource, full queues, errors and
+resets in mid-operation, and the budgets. Each finding gives the failing
+case, its severity, the fix now in the interface specification (by section
+title) and the test or run that covers it. Tests marked planned are not
+written and have not been run. The protocol models are those of
+``dv/protocol`` (``make model``).
+
+The findings of the architecture review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A posted write and a later poll of the same host to one node: the due
+       poll read overtakes the write and reports a match before the write.
+     - high
+     - A tag is allocated only when the host and node pair is free, and poll
+       reads and retransmissions follow the same rule ("Controller
+       Behaviour", Tags and sequence numbers; "Ordering and Outcome").
+     - planned: poll_after_write_order, not yet run
+   * - DR-02
+     - A unicast trim queued after a broadcast leaves first and the broadcast
+       then overwrites it.
+     - high
+     - A broadcast waits for the host's earlier requests on the ring and
+       blocks its later ones ("Ordering and Outcome").
+     - planned: bcast_fence_unicast, not yet run
+   * - DR-03
+     - A sequencer write admitted before an APB reserve lands after the
+       reserve has completed.
+     - medium
+     - Reservation is checked at tag allocation and a reserve waits for the
+       other hosts' tags on the node ("Controller Behaviour", Tags and
+       sequence numbers; "Ordering and Outcome").
+     - planned: reserve_vs_admitted, not yet run
+   * - DR-04
+     - Writes waiting for one busy node fill all 16 tags and starve the
+       other hosts.
+     - medium
+     - Only a request that can be sent gets a tag, from a four-entry window
+       per host queue ("Controller Behaviour", Tags and sequence numbers).
+     - planned: window_busy_node_throughput, not yet run
+   * - DR-05
+     - A sequencer read of one node follows a write to another node with no
+       order, so a poll skip acts on stale state.
+     - medium
+     - Fence bit per list entry, always set for a poll with a skip count.
+       Not yet in the specification, because "Command-List Sequencer" is not
+       specified in this revision.
+     - planned: seq_fence_poll_skip, not yet run
+   * - DR-06
+     - A crossing reset on one side replays the held transfer or takes a
+       stale toggle as new.
+     - high
+     - Both halves of every crossing reset together, and a held access ends
+       with its reset code ("Resets").
+     - ``mpsn_msg`` for the node ring-side reset with an access held across
+       it, not passed (run past its time limit); planned:
+       bridge_reset_each_side, not yet run
+   * - DR-07
+     - After a controller reset sequence numbers restart and a retry matches
+       a stale record, so a write is answered done and never applied.
+     - high
+     - Pairs start unsynchronized and a sync op precedes the first request
+       ("Controller Behaviour", Tags and sequence numbers; "Node Behaviour",
+       The record). The model found the rule incomplete (M-1, M-3, M-7).
+     - ``mpsn_msg``, not passed (run past its time limit); planned:
+       ctrl_reset_retry_stale_record, not yet run
+   * - DR-08
+     - TAP requests in flight at a core reset never complete, and a TAP
+       reset reissues an old ticket.
+     - high
+     - Core reset ends handed-over TAP requests with ``CORE_RESET``, and a
+       TAP reset discards its records ("Resets").
+     - planned: tap_core_reset, not yet run (TAP not built)
+   * - DR-09
+     - A corrupted unicast write is retransmitted after a broadcast of the
+       same host and overwrites it.
+     - medium
+     - The broadcast fence of DR-02 ("Ordering and Outcome").
+     - planned: bcast_after_corrupted_write, not yet run
+   * - DR-10
+     - A ring out of SYNC fills a shared host queue and stalls the other
+       rings.
+     - medium
+     - One queue per host and ring, and ``RING_DOWN`` for a ring that is
+       down ("Controller Behaviour", Tags and sequence numbers and
+       Resynchronization).
+     - planned: ring_down_isolation, not yet run
+   * - DR-11
+     - A request waiting for a slot on a ring that is down has no deadline
+       and hangs.
+     - high
+     - Deadlines start at tag allocation and an unsent tag ends
+       ``NOT_SENT`` ("Host Requests and Completions", Retry budget).
+     - ``mpsn_table`` passed; ``mpsn_msg`` not passed (run past its time
+       limit, and M-3); planned: not_sent_ring_down, not yet run
+   * - DR-12
+     - After a byte slip the lock stays on the old phase until ALPHA bad
+       headers, well past the resynchronization target.
+     - medium
+     - Phase counts run in every state and the lock moves after two bad
+       headers to a phase at DELTA ("Delineation").
+     - planned: delin_byte_slip, not yet run
+   * - DR-13
+     - The round trip was counted unloaded, so the 16-tag limit fell below
+       the write target.
+     - low
+     - All tags are in flight, and the attempt time is derived from the
+       loaded worst case (architecture, Budgets).
+     - planned: write_rate_all_tags, not yet run
+
+The cases of the second review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - A two-byte header error equal to the HEC generator changes the
+       register address, the CRC-16 covers only the payload, and a write goes
+       to the wrong register and is reported done.
+     - high
+     - The CRC-16 runs over header bytes 0 to 4 with the kind bits as zero,
+       and the receiver compares the register address ("Packet Format",
+       Payload Scrambling and CRC-16; "Controller Behaviour", Matching).
+     - planned: hec_escape_crc16, not yet run. Not in the models, which
+       treat a caught error as a loss.
+   * - DR-15
+     - A node that skipped the broadcasts to other groups keeps a stale
+       broadcast record, and the retry of a later broadcast with the same
+       number is acknowledged without a write.
+     - high
+     - Every node records every good broadcast, marking non-members not
+       applied ("Node Behaviour", Broadcast). The fix is incomplete (M-2,
+       M-4).
+     - ``mpsn_msg``, not passed (run past its time limit); planned:
+       bcast_record_wrap, not yet run
+   * - DR-16
+     - A write accepted by the instrument just before its clock stopped is
+       answered ``STALLED`` on retry and then takes effect, so software
+       applies it twice.
+     - high
+     - Retries of the unresolved access are answered PENDING and the phase
+       ends ``TIMEOUT`` ("Node Behaviour", Conversion; "Instrument Bridge";
+       "Host Requests and Completions", Completion codes). Related holes
+       remain (M-5, M-6).
+     - ``mpsn_msg``, not passed (run past its time limit); planned:
+       bridge_stall_retry, not yet run
+   * - DR-17
+     - A broadcast of another host in flight overwrites a node after a
+       reserve completes.
+     - medium
+     - A reserve completes only when no other host has a tag or broadcast in
+       flight or in quarantine on the node or ring ("Ordering and Outcome").
+     - planned: reserve_vs_bcast_quarantine, not yet run. Not in the models.
+   * - DR-18
+     - After a node reset the sync op made no record, so the retry of the
+       first write was answered ``NO_RECORD``.
+     - high
+     - A sync op makes a valid record, not done, and sets the broadcast
+       record ("Node Behaviour", The record).
+     - ``mpsn_msg``, not passed (run past its time limit); planned:
+       node_reset_sync_retry, not yet run
+   * - DR-19
+     - Repeated write data forms a good header at a false byte phase, and
+       after a byte slip the lock can move there.
+     - medium
+     - The payload is scrambled with a key seeded from the CRC-16 state after
+       the header ("Packet Format", Payload Scrambling and CRC-16).
+     - planned: delin_false_phase_data, not yet run. Not in the models.
+
+Protocol Model Findings
+=======================
+
+The protocol models found the faults below in the specification as written.
+Each is modelled with its proposed fix behind a ``FIX_`` constant of the
+model. Rows marked reasoning were found while writing the model, and the
+model run that should show them hit another fault first. None of the fixes
+is in the interface specification yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Proposed fix
+     - Found by
+   * - M-1
+     - Host 0 sends a sync op and the controller is reset before the answer
+       returns. The first phase after the reset takes the same tag and
+       accepts the old answer as its own.
+     - high
+     - Every tag starts quarantined after a core reset ("Resets").
+     - ``mpsn_msg``
+   * - M-2
+     - A node is reset, then the first attempt of a broadcast to its group is
+       lost. The retry is acknowledged ``NO_RECORD`` and the acknowledgement
+       is counted, so the broadcast ends ``OK`` and was never written.
+     - high
+     - Only an ``OK`` acknowledgement is counted. Any other code ends the
+       broadcast ``PARTIAL`` and marks the ring unsynchronized for the host's
+       broadcasts ("Controller Behaviour", Matching).
+     - ``mpsn_msg``
+   * - M-3
+     - An rmw read is done with seq s, its compare-and-write (s+1) ends
+       ``NOT_SENT`` or ``TIMEOUT`` without reaching the node, and the next
+       write wraps back to s. Its first attempt is lost and the retry is
+       answered from the cached read, so the write is reported done and
+       never applied.
+     - high
+     - A phase that ends ``TIMEOUT`` or ``NOT_SENT`` makes its pair
+       unsynchronized, and the record keeps the op and register address,
+       which rule 4 also compares ("Controller Behaviour", Tags and sequence
+       numbers; "Node Behaviour", Conversion). Only the first part is
+       modelled.
+     - ``mpsn_msg``
+   * - M-4
+     - A non-member misses the broadcast numbers of a whole wrap because
+       each broadcast is corrupted after its members. A later broadcast to
+       its group with the old number is corrupted before it, and its retry
+       matches the stale applied record.
+     - high
+     - Before a host's broadcast number returns to the value of its last
+       broadcast synchronization, every node of the ring is synchronized
+       again ("Controller Behaviour", Tags and sequence numbers).
+     - reasoning, modelled as ``FIX_BWRAP``
+   * - M-5
+     - An access of seq s is held in a stalled bridge, the phase ends
+       ``TIMEOUT`` and the next request s+1 is answered ``BUSY``. When s
+       completes it sets the record, now holding s+1, done, so a retry of
+       s+1 is answered ``OK`` from the cache.
+     - high
+     - A completing access sets the record done only while the record
+       still holds its sequence number ("Node Behaviour", The record).
+     - reasoning, modelled as ``FIX_DONE_SEQ``
+   * - M-6
+     - A write is answered ``STALLED`` (or ``BUSY``) while its retry is
+       already on the ring. The controller ends it as not applied, the retry
+       reaches the node after the bridge recovers and is queued and applied.
+     - high
+     - A FINAL refusal is cached as the done answer of its request, so a
+       later attempt is answered from the cache ("Node Behaviour", The
+       record).
+     - ``mpsn_msg``
+   * - M-7
+     - A broadcast access is held on a stopped instrument clock across a
+       controller reset. After the reset the sync op restarts the broadcast
+       number, and the late acknowledgement of the old access completes a
+       new broadcast with the same number.
+     - high
+     - A sync op is answered PENDING while the host's queue entry is
+       occupied, and drops the host's pending response from the insertion
+       path ("Node Behaviour", The record).
+     - ``mpsn_msg``
+   * - M-8
+     - The transmitter takes a retransmission in the cycle in which the
+       first answer is accepted. The phase counted one transmission, so the
+       tag is freed without quarantine and the second answer matches the next
+       phase on the tag.
+     - high
+     - A send taken in the cycle a phase ends counts toward
+       ``end_quarantine`` (architecture, Engine and recovery manager).
+     - ``mpsn_table``
