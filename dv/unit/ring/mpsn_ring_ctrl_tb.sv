@@ -1,0 +1,929 @@
+// =============================================================================
+// mpsn_ring_ctrl_tb.sv : ring controller unit test with a node model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module mpsn_ring_ctrl_tb #(
+    parameter bit BcastEnable = 1'b1
+);
+
+  import mpsn_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int AttemptTime = 1000;
+  localparam int QuarantineTime = 1500;
+  localparam int RetryLimit = 3;
+  localparam int AnyCode = -1;
+  // the node may still hold an abandoned poll read of the host
+  localparam int OkOrBusy = -2;
+  localparam int TickDiv = 64;
+
+  string                       test_name;
+  int unsigned                 num_nodes;
+  int unsigned                 quota;
+  int unsigned                 watchdog;
+  int unsigned                 absent_pct;
+  int unsigned                 ready_pct;
+  int unsigned                 fail_limit;
+  bit                          allow_errors;
+
+  // ===========================================================================
+  // Device under test and ring
+  // ===========================================================================
+
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        ring_rst_n = 1'b0;
+  ring_cfg_t                   cfg;
+  logic                        tick = 1'b0;
+  logic                        resync = 1'b0;
+  logic         [NumNodes-1:0] failed_clear = '0;
+  logic         [NumHosts-1:0] host_reset = '0;
+  logic         [NumHosts-1:0] req_valid = '0;
+  host_req_t    [NumHosts-1:0] req = '0;
+  logic         [NumHosts-1:0] req_ready;
+  logic                        cpl_valid;
+  host_cpl_t                   cpl;
+  logic                        cpl_ready = 1'b0;
+  ring_status_t                status;
+  ring_events_t                events;
+  byte_t                       tx_data;
+  byte_t                       rx_data;
+
+  always #1.111 clk = ~clk;
+
+  int unsigned tick_count = 0;
+
+  always @(posedge clk) begin
+    tick_count <= (tick_count == TickDiv - 1) ? 0 : tick_count + 1;
+    tick <= tick_count == TickDiv - 1;
+  end
+
+  mpsn_ring_ctrl #(
+      .BcastEnable(BcastEnable)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .tick_i        (tick),
+      .resync_i      (resync),
+      .failed_clear_i(failed_clear),
+      .host_reset_i  (host_reset),
+      .req_valid_i   (req_valid),
+      .req_i         (req),
+      .req_ready_o   (req_ready),
+      .cpl_valid_o   (cpl_valid),
+      .cpl_o         (cpl),
+      .cpl_ready_i   (cpl_ready),
+      .status_o      (status),
+      .events_o      (events),
+      .tx_data_o     (tx_data),
+      .rx_data_i     (rx_data)
+  );
+
+  mpsn_ring_model u_ring (
+      .clk_i    (clk),
+      .rst_ni   (ring_rst_n),
+      .tx_data_i(tx_data),
+      .rx_data_o(rx_data)
+  );
+
+  // ===========================================================================
+  // Expected register values
+  // ===========================================================================
+
+  // Each key holds every value the register may hold, so an outcome left open
+  // by TIMEOUT widens the set until a read settles it.
+  int unsigned retransmits = 0;
+  int unsigned stales = 0;
+  int unsigned duplicates = 0;
+  int unsigned phase_timeouts = 0;
+  int unsigned cycles = 0;
+  int unsigned deadline_cycles    [ $];
+  int unsigned latency_max = 0;
+  int unsigned latency_count = 0;
+  bit          presented_q = 1'b0;
+
+  word_t       possible           [int] [$];
+  int          shared_keys        [int];
+  int          errors = 0;
+  int          code_count         [16];
+
+  function automatic int key_of(node_t node, reg_addr_t addr);
+    return int'(node) * 65536 + int'(addr);
+  endfunction
+
+  function automatic bit holds(word_t values[$], word_t value);
+    foreach (values[i]) begin
+      if (values[i] == value) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  function automatic void touch(node_t node, reg_addr_t addr);
+    int key;
+    key = key_of(node, addr);
+    if (!possible.exists(key)) begin
+      possible[key] = {u_ring.reg_init(int'(node), addr)};
+    end
+  endfunction
+
+  function automatic void widen(int key, word_t value);
+    if (!holds(possible[key], value)) begin
+      possible[key].push_back(value);
+    end
+  endfunction
+
+  function automatic void check_unicast(host_req_t r, host_cpl_t c);
+    int    key;
+    word_t merges[$];
+    word_t values[$];
+    bit    open;
+    key = key_of(r.node, r.addr);
+    touch(r.node, r.addr);
+    open = c.code inside {CplTimeout, CplNoRecord};
+    if (shared_keys.exists(key)) begin
+      return;
+    end
+    case (r.op)
+      OpRead: begin
+        if (c.code == CplOk) begin
+          if (!c.has_data || !holds(possible[key], c.data)) begin
+            fail($sformatf(
+                 "read node %0d addr %h returned %h, expected one of %p",
+                 r.node,
+                 r.addr,
+                 c.data,
+                 possible[key]
+                 ));
+          end
+          possible[key] = {c.data};
+        end
+      end
+      OpWrite: begin
+        if (c.has_data) begin
+          fail("write completion carries data");
+        end
+        if (c.code == CplOk) begin
+          possible[key] = {r.data};
+        end else if (open) begin
+          widen(key, r.data);
+        end
+      end
+      default: begin
+        values = possible[key];
+        foreach (values[i]) begin
+          merges.push_back((values[i] & ~r.mask) | (r.data & r.mask));
+        end
+        if (c.code == CplOk) begin
+          if (!c.has_data || !holds(merges, c.data)) begin
+            fail($sformatf(
+                 "rmw node %0d addr %h wrote %h, expected one of %p", r.node, r.addr, c.data, merges
+                 ));
+          end
+          possible[key] = {c.data};
+        end else if (open) begin
+          foreach (merges[i]) begin
+            widen(key, merges[i]);
+          end
+        end
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Hosts
+  // ===========================================================================
+
+  host_req_t   queued          [NumHosts]                  [$];
+  host_req_t   outstanding     [NumHosts]                  [int];
+  int          expected        [NumHosts]                  [int];
+  int          expected_data   [NumHosts]                  [int];
+  ticket_t     next_ticket     [NumHosts] = '{default: '0};
+  int unsigned accepted = 0;
+  int unsigned lost = 0;
+  int unsigned accept_cycle    [NumHosts]                  [int];
+  int unsigned done_cycle      [NumHosts]                  [int];
+  word_t       done_data       [NumHosts]                  [int];
+  bit          done_has_data   [NumHosts]                  [int];
+  int unsigned completed = 0;
+  int unsigned write_count = 0;
+
+  function automatic void submit(host_req_t r, int code = AnyCode, int data = -1);
+    int h;
+    h = int'(r.host);
+    r.ticket = next_ticket[h];
+    r.ring = '0;
+    next_ticket[h] = next_ticket[h] + 1'b1;
+    expected[h][int'(r.ticket)] = code;
+    expected_data[h][int'(r.ticket)] = data;
+    queued[h].push_back(r);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (req_valid[h] && req_ready[h]) begin
+          outstanding[h][int'(req[h].ticket)]  = req[h];
+          accept_cycle[h][int'(req[h].ticket)] = cycles;
+          accepted++;
+          req_valid[h] <= 1'b0;
+        end
+        if (!req_valid[h] || req_ready[h]) begin
+          if (queued[h].size() > 0 && $urandom_range(99) < 60) begin
+            req[h] <= queued[h].pop_front();
+            req_valid[h] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Completions
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cpl_valid && cpl_ready) begin
+        int        h;
+        int        t;
+        host_req_t r;
+        h = int'(cpl.host);
+        t = int'(cpl.ticket);
+        completed++;
+        code_count[cpl.code]++;
+        if (h >= NumHosts || !outstanding[h].exists(t)) begin
+          fail($sformatf("completion for host %0d ticket %0d that is not outstanding", h, t));
+        end else begin
+          r = outstanding[h][t];
+          outstanding[h].delete(t);
+          done_cycle[h][t] = cycles;
+          done_data[h][t] = cpl.data;
+          done_has_data[h][t] = cpl.has_data;
+          if (expected[h][t] == OkOrBusy) begin
+            if (!(cpl.code inside {CplOk, CplBusy})) begin
+              fail($sformatf(
+                   "host %0d ticket %0d ended %s, expected OK or BUSY", h, t, cpl.code.name()));
+            end
+          end else if (expected[h][t] != AnyCode) begin
+            if (int'(cpl.code) != expected[h][t]) begin
+              fail($sformatf(
+                   "host %0d ticket %0d op %s ended %s, expected %s",
+                   h,
+                   t,
+                   r.op.name(),
+                   cpl.code.name(),
+                   cpl_code_e'(expected[h][t])
+                   ));
+            end
+            if (expected_data[h][t] >= 0 && cpl.data != word_t'(expected_data[h][t])) begin
+              fail($sformatf(
+                   "host %0d ticket %0d data %h, expected %h", h, t, cpl.data, expected_data[h][t]
+                   ));
+            end
+          end else begin
+            check_code(r, cpl);
+          end
+          if (r.op inside {OpRead, OpWrite, OpRmw} && !r.addr[15]) begin
+            check_unicast(r, cpl);
+          end
+          expected[h].delete(t);
+          expected_data[h].delete(t);
+        end
+      end
+      cpl_ready <= $urandom_range(99) < ready_pct;
+    end
+  end
+
+  function automatic void check_code(host_req_t r, host_cpl_t c);
+    bit absent;
+    absent = int'(r.node) >= int'(num_nodes);
+    if (absent) begin
+      if (!(c.code inside {CplTimeout, CplNodeFailed})) begin
+        fail($sformatf("request to absent node %0d ended %s", r.node, c.code.name()));
+      end
+    end else if (allow_errors) begin
+      if (!(c.code inside {CplOk, CplTimeout, CplBusy})) begin
+        fail($sformatf("request to node %0d ended %s", r.node, c.code.name()));
+      end
+    end else if (c.code != CplOk && !(r.op == OpRmw && c.code == CplConflict && shared_keys.exists(
+            key_of(r.node, r.addr)
+        ))) begin
+      fail($sformatf("request %s to node %0d ended %s", r.op.name(), r.node, c.code.name()));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  function automatic host_req_t random_req(int h);
+    host_req_t r;
+    int        pick;
+    r = '0;
+    r.host = host_t'(h);
+    pick = $urandom_range(99);
+    r.op = (pick < 35) ? OpRead : (pick < 75) ? OpWrite : OpRmw;
+    r.node = node_t'($urandom_range(num_nodes - 1));
+    if ($urandom_range(99) < absent_pct) begin
+      r.node = node_t'(num_nodes + $urandom_range(2));
+    end
+    r.addr = reg_addr_t'(16 * h + $urandom_range(7));
+    if (r.op == OpWrite) begin
+      write_count++;
+      r.data = {2'(h), 30'(write_count)};
+    end else begin
+      r.data = $urandom();
+      r.mask = $urandom();
+    end
+    return r;
+  endfunction
+
+  // Tickets are eight bits wide, so the hosts keep well under 256 requests open
+  task automatic run_random();
+    for (int i = 0; i < int'(quota); i++) begin
+      while (queued[0].size() + outstanding[0].size() > 64 ||
+             queued[1].size() + outstanding[1].size() > 64 ||
+             queued[2].size() + outstanding[2].size() > 64) begin
+        @(posedge clk);
+      end
+      for (int h = 0; h < NumHosts; h++) begin
+        submit(random_req(h));
+      end
+    end
+  endtask
+
+  task automatic wait_idle();
+    while (completed + lost < accepted || queued[0].size() + queued[1].size() + queued[2].size() > 0 ||
+           req_valid != '0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic directed(host_t host, host_op_e op, node_t node, reg_addr_t addr, word_t data,
+                          cpl_code_e code, int expect_data = -1);
+    host_req_t r;
+    r = '0;
+    r.host = host;
+    r.op = op;
+    r.node = node;
+    r.addr = addr;
+    r.data = data;
+    r.mask = '1;
+    submit(r, int'(code), expect_data);
+    repeat (2) @(posedge clk);
+    wait_idle();
+  endtask
+
+  // Two hosts merge disjoint halves of one register
+  task automatic run_shared_rmw();
+    host_req_t r;
+    word_t     init;
+    word_t     final_value;
+    word_t     last_low;
+    word_t     last_high;
+    int        key;
+    key = key_of(0, 16'h0070);
+    shared_keys[key] = 1;
+    init = u_ring.reg_init(0, 16'h0070);
+    last_low = init;
+    last_high = init;
+    for (int i = 0; i < int'(quota); i++) begin
+      for (int h = 0; h < 2; h++) begin
+        r = '0;
+        r.host = host_t'(h);
+        r.op = OpRmw;
+        r.node = '0;
+        r.addr = 16'h0070;
+        r.data = {16'(i + 1), 16'(i + 1)};
+        r.mask = (h == 0) ? 32'h0000_FFFF : 32'hFFFF_0000;
+        submit(r);
+      end
+    end
+    wait_idle();
+    final_value = u_ring.reg_read(0, 16'h0070);
+    if (final_value != {16'(quota), 16'(quota)}) begin
+      fail($sformatf(
+           "shared register holds %h, expected both last merges %h",
+           final_value,
+           {
+             16'(quota), 16'(quota)
+           }
+           ));
+    end
+  endtask
+
+  task automatic run_ops();
+    directed(0, OpReserve, 0, 0, 0, CplOk);
+    directed(1, OpWrite, 0, 16'h0011, 32'h1111_0001, CplReserved);
+    directed(1, OpReserve, 0, 0, 0, CplReserved);
+    directed(0, OpWrite, 0, 16'h0001, 32'h0000_0001, CplOk);
+    directed(0, OpRead, 0, 16'h0001, 0, CplOk, 32'h0000_0001);
+    directed(0, OpRelease, 0, 0, 0, CplOk);
+    directed(1, OpWrite, 0, 16'h0011, 32'h1111_0002, CplOk);
+    directed(1, OpRead, 0, 16'h0011, 0, CplOk, 32'h1111_0002);
+    directed(2, OpInvalid, 0, 16'h0021, 0, CplUnsupported);
+    if (!BcastEnable) begin
+      directed(2, OpBroadcast, 2, 16'h0021, 0, CplUnsupported);
+    end
+    directed(0, OpRead, node_t'(num_nodes - 1), 16'h8000, 0, CplOk, int'({
+             16'h0000, 8'h01, 2'b00, 6'(num_nodes - 1)}));
+    directed(0, OpWrite, 0, 16'h8000, 32'h1, CplBadReg);
+    directed(2, OpRmw, 0, 16'h0022, 32'h0000_00FF, CplOk, int'((u_ring.reg_init(0, 16'h0022
+             ) & ~32'hFFFF_FFFF) | 32'h0000_00FF));
+    directed(2, OpRead, 0, 16'h0022, 0, CplOk, 32'h0000_00FF);
+  endtask
+
+  // Timed polls, one matched by a write of another host
+  task automatic poll_req(host_t host, node_t node, reg_addr_t addr, word_t data, word_t mask,
+                          int interval, int timeout, cpl_code_e code, output ticket_t ticket);
+    host_req_t r;
+    r = '0;
+    r.host = host;
+    r.op = OpPoll;
+    r.node = node;
+    r.addr = addr;
+    r.data = data;
+    r.mask = mask;
+    r.poll_interval = TickW'(interval);
+    r.poll_timeout = TickW'(timeout);
+    ticket = next_ticket[host];
+    submit(r, int'(code));
+  endtask
+
+  task automatic run_poll();
+    ticket_t   ticket;
+    ticket_t   matched;
+    int        span;
+    word_t     init;
+    reg_addr_t shared;
+
+    // never matches, ends at its timeout
+    for (int timeout = 0; timeout < 6; timeout += 5) begin
+      poll_req(2, 0, 16'h0021, 32'hDEAD_BEEF, 32'hFFFF_FFFF, 1, timeout, CplPollTimeout, ticket);
+      wait_idle();
+      span = int'(done_cycle[2][int'(ticket)]) - int'(accept_cycle[2][int'(ticket)]);
+      if (span < timeout * TickDiv || span > (timeout + 1) * TickDiv + 24) begin
+        fail($sformatf("poll timeout %0d ticks ended after %0d cycles", timeout, span));
+      end
+      // a poll that ends before its first read returns no data
+      init = u_ring.reg_read(0, 16'h0021);
+      if ((timeout > 0 || done_has_data[2][int'(ticket)]) && done_data[2][int'(ticket)] != init)
+      begin
+        fail($sformatf("poll returned %h, last value read is %h", done_data[2][int'(ticket)], init
+             ));
+      end
+    end
+
+    // matches at once
+    init = u_ring.reg_read(0, 16'h0022);
+    poll_req(2, 0, 16'h0022, init & 32'h00FF_0000, 32'h00FF_0000, 1, 100, CplOk, ticket);
+    wait_idle();
+    if (done_data[2][int'(ticket)] != init) begin
+      fail("poll that matched at once returned another value");
+    end
+
+    // host 1 writes the awaited value while host 0 polls
+    shared = 16'h0030;
+    shared_keys[key_of(node_t'(num_nodes-1), shared)] = 1;
+    poll_req(0, node_t'(num_nodes - 1), shared, 32'h0000_5A5A, 32'h0000_FFFF, 2, 400, CplOk,
+             matched);
+    repeat (20 * TickDiv) @(posedge clk);
+    directed(1, OpWrite, node_t'(num_nodes - 1), shared, 32'h1234_5A5A, CplOk);
+    wait_idle();
+    if (done_data[0][int'(matched)] != 32'h1234_5A5A) begin
+      fail($sformatf("poll returned %h instead of the written value", done_data[0][int'(matched)]));
+    end
+    span = int'(done_cycle[0][int'(matched)]) - int'(accept_cycle[0][int'(matched)]);
+    if (span > 400 * TickDiv) begin
+      fail("matched poll ran into its timeout");
+    end
+
+    // a later write of the same host to the node completes after the poll
+    poll_req(2, 0, 16'h0024, 32'hDEAD_BEEF, '1, 0, 4, CplPollTimeout, ticket);
+    matched = next_ticket[2];
+    submit_write(2, 0, 16'h0024, 32'h0BAD_F00D, OkOrBusy);
+    wait_idle();
+    if (done_cycle[2][int'(matched)] < done_cycle[2][int'(ticket)]) begin
+      fail("write completed ahead of the earlier poll of the same host and node");
+    end
+
+    // four contexts busy, a fifth poll waits for one of them
+    for (int i = 0; i < 5; i++) begin
+      poll_req(host_t'(i % 3), node_t'(i % num_nodes), 16'h0023, 32'hDEAD_BEEF, '1, 0, 3,
+               CplPollTimeout, ticket);
+    end
+    wait_idle();
+  endtask
+
+  // Broadcast writes to groups set up through GROUP_MASK
+  task automatic bcast_req(host_t host, node_t group, reg_addr_t addr, word_t data, int wanted,
+                           int code, int acks, output ticket_t ticket);
+    host_req_t r;
+    r = '0;
+    r.host = host;
+    r.op = OpBroadcast;
+    r.node = group;
+    r.addr = addr;
+    r.data = data;
+    r.ack_expected = CountW'(wanted);
+    ticket = next_ticket[host];
+    submit(r, code, acks);
+  endtask
+
+  function automatic logic [NumNodes-1:0] members_of(int group);
+    logic [NumNodes-1:0] map;
+    map = '0;
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      map[n] = u_ring.group_mask[n][group];
+    end
+    return map;
+  endfunction
+
+  function automatic void expect_bcast(logic [NumNodes-1:0] members, reg_addr_t addr, word_t data);
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      if (members[n] && u_ring.reg_read(n, addr) != data) begin
+        fail($sformatf("broadcast missed node %0d: %h", n, u_ring.reg_read(n, addr)));
+      end
+    end
+  endfunction
+
+  task automatic run_bcast();
+    ticket_t                ticket;
+    logic    [NumNodes-1:0] all;
+    logic    [NumNodes-1:0] even;
+    int                     span;
+    int                     count_even;
+
+    // group 2 holds every node, group 1 the even ones
+    count_even = 0;
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      directed(0, OpWrite, node_t'(n), 16'h8001, (n % 2 == 0) ? 32'h6 : 32'h4, CplOk);
+      count_even += (n % 2 == 0);
+    end
+    all  = members_of(2);
+    even = members_of(1);
+
+    bcast_req(0, 2, 16'h0040, 32'hB0B0_0001, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+    expect_bcast(all, 16'h0040, 32'hB0B0_0001);
+    if (status.bcast_map != all) begin
+      fail($sformatf("acknowledgement map %h, expected %h", status.bcast_map, all));
+    end
+
+    // first broadcast of host 1 syncs every node first
+    bcast_req(1, 1, 16'h0041, 32'hB0B0_0002, count_even, CplOk, count_even, ticket);
+    wait_idle();
+    expect_bcast(even, 16'h0041, 32'hB0B0_0002);
+    if (status.bcast_map != even) begin
+      fail($sformatf("acknowledgement map %h, expected %h", status.bcast_map, even));
+    end
+
+    // fence: writes before and after the broadcast keep their order
+    submit_write(0, 0, 16'h0042, 32'hC0C0_0001);
+    bcast_req(0, 2, 16'h0042, 32'hB0B0_0003, num_nodes, CplOk, num_nodes, ticket);
+    submit_write(0, 0, 16'h0042, 32'hC0C0_0002);
+    wait_idle();
+    expect_bcast(all & ~NumNodes'(1), 16'h0042, 32'hB0B0_0003);
+    if (u_ring.reg_read(0, 16'h0042) != 32'hC0C0_0002) begin
+      fail("write after the broadcast was overtaken");
+    end
+
+    // a reserved node refuses other hosts' broadcasts
+    directed(1, OpReserve, 0, 0, 0, CplOk);
+    bcast_req(0, 2, 16'h0043, 32'hB0B0_0004, num_nodes, CplReserved, -1, ticket);
+    wait_idle();
+    directed(1, OpRelease, 0, 0, 0, CplOk);
+
+    // one node never answers: PARTIAL at the last deadline
+    u_ring.mute_node = int'(num_nodes) - 1;
+    bcast_req(2, 2, 16'h0044, 32'hB0B0_0005, num_nodes, CplPartial, num_nodes - 1, ticket);
+    wait_idle();
+    u_ring.mute_node = -1;
+    expect_bcast(all, 16'h0044, 32'hB0B0_0005);
+    if (status.bcast_map != (all & ~(NumNodes'(1) << (num_nodes - 1)))) begin
+      fail($sformatf("acknowledgement map %h after a lost acknowledgement", status.bcast_map));
+    end
+    span = int'(done_cycle[2][int'(ticket)]) - int'(accept_cycle[2][int'(ticket)]);
+    if (span < (RetryLimit + 1) * AttemptTime) begin
+      fail($sformatf("PARTIAL after %0d cycles, before the last deadline", span));
+    end
+
+    // a broadcast ending PARTIAL is no timeout of any node for fail-fast
+    u_ring.mute_node = int'(num_nodes) - 1;
+    for (int i = 1; i < int'(fail_limit); i++) begin
+      bcast_req(2, 2, 16'h0044, 32'hB0B0_0010 + i, num_nodes, CplPartial, num_nodes - 1, ticket);
+      wait_idle();
+    end
+    u_ring.mute_node = -1;
+    if (status.failed != '0) begin
+      fail($sformatf("nodes %h marked failed by broadcasts that ended PARTIAL", status.failed));
+    end
+
+    // fewer acknowledgements wanted than members
+    bcast_req(0, 2, 16'h0045, 32'hB0B0_0006, 1, CplOk, 1, ticket);
+    wait_idle();
+  endtask
+
+  // A node within NODE_COUNT never answers: its sync times out until the node
+  // is marked failed, and the broadcast then goes ahead without it
+  task automatic run_bcast_absent();
+    ticket_t ticket;
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      directed(0, OpWrite, node_t'(n), 16'h8001, 32'h4, CplOk);
+    end
+    for (int i = 0; i < int'(fail_limit); i++) begin
+      bcast_req(1, 2, 16'h0046, 32'hB1B1_0000 + i, num_nodes, CplTimeout, -1, ticket);
+      wait_idle();
+    end
+    if (!status.failed[num_nodes]) begin
+      fail("the absent node is not marked failed");
+    end
+    bcast_req(1, 2, 16'h0046, 32'hB1B1_00FF, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+    expect_bcast(members_of(2), 16'h0046, 32'hB1B1_00FF);
+  endtask
+
+  function automatic void submit_write(host_t host, node_t node, reg_addr_t addr, word_t data,
+                                       int code = int'(CplOk));
+    host_req_t r;
+    r = '0;
+    r.host = host;
+    r.op = OpWrite;
+    r.node = node;
+    r.addr = addr;
+    r.data = data;
+    submit(r, code);
+  endfunction
+
+  // Controller reset in mid-traffic, the ring keeps its records
+  task automatic core_reset();
+    host_cpl_t lost_cpl;
+    @(negedge clk);
+    rst_n = 1'b0;
+    lost_cpl = '0;
+    lost_cpl.code = CplTimeout;
+    for (int h = 0; h < NumHosts; h++) begin
+      int        tickets  [$];
+      host_req_t open_reqs[int];
+      open_reqs = outstanding[h];
+      foreach (open_reqs[t]) begin
+        tickets.push_back(t);
+      end
+      foreach (tickets[i]) begin
+        int t;
+        t = tickets[i];
+        if (outstanding[h][t].op inside {OpRead, OpWrite, OpRmw} &&
+            !outstanding[h][t].addr[15]) begin
+          check_unicast(outstanding[h][t], lost_cpl);
+        end
+        expected[h].delete(t);
+        expected_data[h].delete(t);
+        lost++;
+      end
+      outstanding[h].delete();
+    end
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_reset();
+    fork
+      run_random();
+      for (int i = 0; i < 3; i++) begin
+        repeat ($urandom_range(20_000, 5_000)) @(posedge clk);
+        core_reset();
+      end
+    join
+    wait_idle();
+  endtask
+
+  // Acknowledged writes of one host to random nodes, every completion taken
+  task automatic run_throughput();
+    host_req_t   r;
+    int unsigned first;
+    int unsigned start_count;
+    real         rate;
+    ready_pct = 100;
+    for (int i = 0; i < 200; i++) begin
+      for (int n = 0; n < int'(num_nodes); n++) begin
+        if (i == 0) begin
+          submit_write(0, node_t'(n), 16'h0001, 32'h5000_0000 + n);
+        end
+      end
+    end
+    wait_idle();
+    first = cycles;
+    start_count = completed;
+    for (int i = 0; i < int'(quota); i++) begin
+      while (queued[0].size() > 4) begin
+        @(posedge clk);
+      end
+      r = '0;
+      r.host = 0;
+      r.op = OpWrite;
+      r.node = node_t'($urandom_range(num_nodes - 1));
+      r.addr = 16'h0002;
+      write_count++;
+      r.data = {2'd0, 30'(write_count)};
+      submit(r);
+    end
+    wait_idle();
+    rate = real'(completed - start_count) / (real'(cycles - first) * 2.222e-9) / 1.0e6;
+    $display("throughput: %0d writes in %0d cycles, %0.1f M writes/s at 450 MHz",
+             completed - start_count, cycles - first, rate);
+    if (rate < 20.0) begin
+      fail("below the target of 20 M acknowledged writes/s per ring");
+    end
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("nodes=%d", num_nodes)) num_nodes = 4;
+    if (!$value$plusargs("quota=%d", quota)) quota = 200;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    absent_pct = 0;
+    fail_limit = 4;
+    allow_errors = 1'b0;
+
+    u_ring.num_nodes = num_nodes;
+    case (test_name)
+      "basic": begin
+      end
+      "errors": begin
+        u_ring.fwd_error_ppm = 30_000;
+        u_ring.ret_error_ppm = 30_000;
+        allow_errors = 1'b1;
+        fail_limit = 0;
+      end
+      "reset": begin
+        allow_errors = 1'b1;
+      end
+      "late": begin
+        u_ring.late_ppm   = 150_000;
+        u_ring.late_delay = AttemptTime + AttemptTime / 2;
+      end
+      "unserved": begin
+        absent_pct = 20;
+      end
+      "ops", "shared", "poll", "bcast": begin
+      end
+      "bcast_absent": begin
+        fail_limit = 2;
+      end
+      "throughput": begin
+        u_ring.line_delay = 16 + 2 * num_nodes;
+      end
+      default: begin
+        $display("unknown test %s", test_name);
+        $display("TEST FAILED");
+        $finish;
+      end
+    endcase
+
+    cfg = '0;
+    cfg.attempt_time = AttemptTime;
+    cfg.retry_limit = RetryLimit;
+    cfg.quarantine_time = QuarantineTime;
+    cfg.fail_limit = 4'(fail_limit);
+    cfg.rmw_limit = 4;
+    cfg.idle_min = 16;
+    cfg.flush_len = 4;
+    cfg.alpha = 7;
+    cfg.delta = 6;
+    cfg.down_time = 24'h10_0000;
+    cfg.node_count = CountW'(num_nodes + (test_name == "bcast_absent"));
+
+    repeat (5) @(posedge clk);
+    ring_rst_n = 1'b1;
+    rst_n = 1'b1;
+
+    case (test_name)
+      "ops": run_ops();
+      "shared": run_shared_rmw();
+      "poll": run_poll();
+      "bcast": run_bcast();
+      "bcast_absent": run_bcast_absent();
+      "throughput": run_throughput();
+      "reset": run_reset();
+      default: begin
+        run_random();
+        wait_idle();
+      end
+    endcase
+
+    // every tag back to free once quarantine has passed
+    repeat (QuarantineTime + 100) @(posedge clk);
+    if (status.tags_in_use != 0) begin
+      fail($sformatf("%0d tags still in use after the drain", status.tags_in_use));
+    end
+    foreach (possible[key]) begin
+      word_t actual;
+      actual = u_ring.reg_read(key / 65536, reg_addr_t'(key % 65536));
+      if (!shared_keys.exists(key) && !holds(possible[key], actual)) begin
+        fail($sformatf(
+             "node %0d addr %h holds %h, expected one of %p",
+             key / 65536,
+             key % 65536,
+             actual,
+             possible[key]
+             ));
+      end
+    end
+    if (u_ring.double_applied != 0) begin
+      fail("a write was applied twice");
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      if (outstanding[h].size() != 0) begin
+        fail($sformatf("host %0d has %0d requests without completion", h, outstanding[h].size()));
+      end
+    end
+
+    $display("test %s nodes %0d: %0d requests, %0d completions", test_name, num_nodes, accepted,
+             completed);
+    $display(
+        "  codes OK %0d TIMEOUT %0d BUSY %0d NODE_FAILED %0d CONFLICT %0d other %0d",
+        code_count[CplOk], code_count[CplTimeout], code_count[CplBusy], code_count[CplNodeFailed],
+        code_count[CplConflict],
+        completed - code_count[CplOk] - code_count[CplTimeout] - code_count[CplBusy] - code_count[CplNodeFailed] - code_count[CplConflict]);
+    $display(
+        "  ring: errors %0d+%0d, executed %0d, replays %0d, inserted %0d, unserved %0d, late %0d",
+        u_ring.fwd_errors, u_ring.ret_errors, u_ring.executed, u_ring.replays, u_ring.inserted,
+        u_ring.unserved, u_ring.late_accesses);
+    $display("  controller: retransmits %0d, stale %0d, duplicate %0d, phase timeouts %0d",
+             retransmits, stales, duplicates, phase_timeouts);
+    if (latency_count > 0) begin
+      $display("  completion latency from the last deadline: at most %0d cycles over %0d",
+               latency_max, latency_count);
+      if (ready_pct == 100 && latency_max > 8) begin
+        fail("completion later than 8 cycles after the end of its phase");
+      end
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+  // ===========================================================================
+  // Counters and watchdog
+  // ===========================================================================
+
+  // Completion latency from the last deadline, for requests that end there.
+  // The phase timeout event follows the deadline by one cycle.
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (events.phase_timeout) begin
+        deadline_cycles.push_back(cycles - 1);
+      end
+      if (cpl_valid && !presented_q && cpl.code inside {CplTimeout, CplNotSent} &&
+          deadline_cycles.size() > 0) begin
+        int unsigned latency;
+        latency = cycles - deadline_cycles.pop_front();
+        latency_count++;
+        if (latency > latency_max) begin
+          latency_max = latency;
+        end
+      end
+      presented_q <= cpl_valid && !cpl_ready;
+    end else begin
+      deadline_cycles.delete();
+      presented_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycles++;
+    retransmits += events.retransmit;
+    stales += events.stale;
+    duplicates += events.duplicate;
+    phase_timeouts += events.phase_timeout;
+    if (cycles > watchdog) begin
+      $display("watchdog: %0d cycles, %0d of %0d requests completed", cycles, completed, accepted);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule

@@ -1,0 +1,189 @@
+// =============================================================================
+// mpsn_engine_pairs.sv : sequence numbers and busy state of host-node pairs
+// =============================================================================
+
+`include "mpsn_assert.svh"
+
+module mpsn_engine_pairs
+  import mpsn_pkg::*;
+  import mpsn_engine_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic [  CountW-1:0] node_count_i,
+    input logic [NumNodes-1:0] failed_i,
+    input logic [NumNodes-1:0] failed_clear_i,
+
+    // Phase start
+    input  logic  start_valid_i,
+    input  host_t start_host_i,
+    input  node_t start_node_i,
+    input  step_e start_step_i,
+    output seq_t  start_seq_o,
+    output seq_t  start_bseq_o,
+
+    // Final answers
+    input logic  sync_valid_i,
+    input logic  unsync_valid_i,
+    input host_t answer_host_i,
+    input node_t answer_node_i,
+    input seq_t  answer_seq_i,
+    input logic  ack_valid_i,
+    input node_t ack_node_i,
+
+    // Admission and completion
+    input  host_t admit_host_i,
+    input  node_t admit_node_i,
+    input  logic  admit_hold_i,
+    output logic  admit_synced_o,
+    input  logic  release_a_valid_i,
+    input  host_t release_a_host_i,
+    input  node_t release_a_node_i,
+    input  logic  release_b_valid_i,
+    input  host_t release_b_host_i,
+    input  node_t release_b_node_i,
+
+    // Views
+    output logic  [NumHosts-1:0][NumNodes-1:0] busy_o,
+    output logic  [NumNodes-1:0]               map_o,
+    output logic  [NumHosts-1:0]               sync_any_o,
+    output node_t [NumHosts-1:0]               sync_node_o,
+    output logic                               sync_stale_o
+);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  seq_t [NumHosts-1:0][NumNodes-1:0] seq_q, seq_d;
+  logic [NumHosts-1:0][NumNodes-1:0] synced_q, synced_d;
+  logic [NumHosts-1:0][NumNodes-1:0] busy_q, busy_d;
+  seq_t [NumHosts-1:0] bseq_q, bseq_d;
+  logic [NumNodes-1:0] map_q, map_d;
+
+  assign start_seq_o    = seq_q[start_host_i][start_node_i];
+  assign start_bseq_o   = bseq_q[start_host_i];
+  assign admit_synced_o = synced_q[admit_host_i][admit_node_i];
+  assign busy_o         = busy_q;
+  assign map_o          = map_q;
+
+  // ===========================================================================
+  // Update
+  // ===========================================================================
+
+  always_comb begin
+    seq_d = seq_q;
+    synced_d = synced_q;
+    busy_d = busy_q;
+    bseq_d = bseq_q;
+    map_d = map_q;
+
+    if (start_valid_i && start_step_i inside {StepMain, StepCas}) begin
+      seq_d[start_host_i][start_node_i] = start_seq_o + 1'b1;
+    end
+    if (start_valid_i && start_step_i == StepBcast) begin
+      bseq_d[start_host_i] = start_bseq_o + 1'b1;
+      map_d = '0;
+    end
+    if (ack_valid_i) begin
+      map_d[ack_node_i] = 1'b1;
+    end
+
+    // a sync answer continues the pair from the record, NO_RECORD drops it
+    if (sync_valid_i) begin
+      seq_d[answer_host_i][answer_node_i] = answer_seq_i;
+      synced_d[answer_host_i][answer_node_i] = 1'b1;
+    end
+    if (unsync_valid_i) begin
+      synced_d[answer_host_i][answer_node_i] = 1'b0;
+    end
+    for (int n = 0; n < NumNodes; n++) begin
+      if (failed_clear_i[n]) begin
+        for (int h = 0; h < NumHosts; h++) begin
+          synced_d[h][n] = 1'b0;
+        end
+      end
+    end
+
+    if (release_a_valid_i) begin
+      busy_d[release_a_host_i][release_a_node_i] = 1'b0;
+    end
+    if (release_b_valid_i) begin
+      busy_d[release_b_host_i][release_b_node_i] = 1'b0;
+    end
+    if (admit_hold_i) begin
+      busy_d[admit_host_i][admit_node_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+      synced_q <= '0;
+      busy_q <= '0;
+      bseq_q <= '0;
+      map_q <= '0;
+    end else begin
+      seq_q <= seq_d;
+      synced_q <= synced_d;
+      busy_q <= busy_d;
+      bseq_q <= bseq_d;
+      map_q <= map_d;
+    end
+  end
+
+  // ===========================================================================
+  // Next node to sync before a broadcast
+  // ===========================================================================
+
+  // The next node to sync is kept per host in registers. They are stale in the
+  // cycle after the pair state or the failed map changed, and a broadcast does
+  // not start then.
+  logic  [NumHosts-1:0] sync_any;
+  node_t [NumHosts-1:0] sync_node;
+  logic  [NumNodes-1:0] failed_q;
+  logic                 sync_stale_q;
+
+  always_comb begin
+    for (int h = 0; h < NumHosts; h++) begin
+      sync_any[h]  = 1'b0;
+      sync_node[h] = '0;
+      for (int n = NumNodes - 1; n >= 0; n--) begin
+        if (!synced_q[h][n] && !failed_i[n] && n < int'(node_count_i)) begin
+          sync_any[h]  = 1'b1;
+          sync_node[h] = node_t'(n);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_any_o   <= '0;
+      sync_node_o  <= '0;
+      sync_stale_q <= 1'b1;
+      failed_q     <= '0;
+    end else begin
+      sync_any_o <= sync_any;
+      sync_node_o <= sync_node;
+      sync_stale_q <= sync_valid_i || unsync_valid_i || (|failed_clear_i) || (failed_i != failed_q);
+      failed_q <= failed_i;
+    end
+  end
+
+  assign sync_stale_o = sync_stale_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `MPSN_ASSERT(HoldOnFreePair, admit_hold_i |-> !busy_q[admit_host_i][admit_node_i], clk_i, rst_ni)
+  `MPSN_ASSERT(ReleaseHeldPair, release_a_valid_i |-> busy_q[release_a_host_i][release_a_node_i],
+               clk_i, rst_ni)
+  `MPSN_ASSERT(
+      SyncNotWithStart,
+      sync_valid_i && start_valid_i && start_step_i != StepBcast |-> answer_host_i != start_host_i || answer_node_i != start_node_i,
+      clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(BusyKnown, busy_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,102 @@
+// =============================================================================
+// mpsn_engine_queue.sv : host ring queue with admission window
+// =============================================================================
+
+`include "mpsn_assert.svh"
+
+module mpsn_engine_queue
+  import mpsn_pkg::*;
+  import mpsn_engine_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       push_valid_i,
+    input  host_req_t                  push_i,
+    output logic                       push_ready_o,
+    output logic      [WindowSize-1:0] win_valid_o,
+    output host_req_t [WindowSize-1:0] win_o,
+    input  logic                       pop_i,
+    input  pos_t                       pop_pos_i
+);
+
+  localparam logic [LevelW-1:0] Full = LevelW'(QueueDepth);
+
+  host_req_t [QueueDepth-1:0] entry_q;
+  host_req_t [QueueDepth-1:0] entry_d;
+  logic      [    LevelW-1:0] level_q;
+  logic      [    LevelW-1:0] level_d;
+  logic      [        PosW:0] tail;
+  logic                       push;
+  logic                       active_q;
+
+  // The flag holds ready low through reset and its first cycle after
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign push_ready_o = active_q && (level_q != Full);
+  assign push         = push_valid_i && push_ready_o;
+
+  // ===========================================================================
+  // Removal and append
+  // ===========================================================================
+
+  // Entries above the popped position move down by one, so the window stays in
+  // acceptance order.
+  always_comb begin
+    entry_d = entry_q;
+    level_d = level_q;
+    tail    = level_q[PosW:0];
+    if (pop_i) begin
+      for (int i = 0; i < QueueDepth - 1; i++) begin
+        if (i >= int'(pop_pos_i)) begin
+          entry_d[i] = entry_q[i+1];
+        end
+      end
+      entry_d[QueueDepth-1] = '0;
+      level_d = level_q - 1'b1;
+      tail = level_q[PosW:0] - 1'b1;
+    end
+    if (push) begin
+      entry_d[tail] = push_i;
+      level_d = level_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      level_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+      level_q <= level_d;
+    end
+  end
+
+  // ===========================================================================
+  // Window
+  // ===========================================================================
+
+  always_comb begin
+    for (int p = 0; p < WindowSize; p++) begin
+      win_valid_o[p] = (level_q > LevelW'(p));
+      win_o[p] = entry_q[p];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `MPSN_ASSERT(LevelInRange, level_q <= Full, clk_i, rst_ni)
+  `MPSN_ASSERT(PopInWindow, pop_i |-> win_valid_o[pop_pos_i], clk_i, rst_ni)
+  `MPSN_ASSERT(PushHeldUntilTaken,
+               push_valid_i && !push_ready_o |=> push_valid_i && $stable(push_i), clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(ReadyKnown, push_ready_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(PushKnown, push_valid_i, clk_i, rst_ni)
+
+endmodule
