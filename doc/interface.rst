@@ -25,13 +25,13 @@ last request of each host, so a retransmitted write is never applied twice.
 
 The clock domains are given in the table below.
 
-============  =============  ==============  ==================================
-Domain        Clock          Frequency       Contents
-============  =============  ==============  ==================================
-core          ``clk_i``      450 MHz         controller, ring links, node ring side
-TAP           ``tck_i``      up to 50 MHz    TAP controller, packet data register
-instrument    ``inst_clk_i`` 112.5 MHz       instrument side of one node's bridge
-============  =============  ==============  ==================================
+==========  ==============  ============  ======================================
+Domain      Clock           Frequency     Contents
+==========  ==============  ============  ======================================
+core        ``clk_i``       450 MHz       controller, ring links, node ring side
+TAP         ``tck_i``       up to 50 MHz  TAP controller, packet data register
+instrument  ``inst_clk_i``  112.5 MHz     instrument side of one node's bridge
+==========  ==============  ============  ======================================
 
 Every node takes the core clock of its ring from the SoC clock tree, so each
 ring hop is a register-to-register transfer in one clock domain. The
@@ -46,41 +46,41 @@ Controller
 The ports of ``mpsn_ctrl`` are listed below. All core-domain inputs are
 sampled and all outputs are driven on the rising edge of ``clk_i``.
 
-==================  =====  ======  ==========================================
-Port                Dir    Width   Function
-==================  =====  ======  ==========================================
-``clk_i``           in     1       core clock
-``rst_ni``          in     1       core reset, active low, asynchronous
-``paddr_i``         in     32      APB4 address
-``psel_i``          in     1       APB4 select
-``penable_i``       in     1       APB4 enable
-``pwrite_i``        in     1       APB4 write
-``pwdata_i``        in     32      APB4 write data
-``pstrb_i``         in     4       APB4 write strobes
-``pprot_i``         in     3       APB4 protection, ignored
-``prdata_o``        out    32      APB4 read data
-``pready_o``        out    1       APB4 ready
-``pslverr_o``       out    1       APB4 slave error
-``tck_i``           in     1       JTAG test clock
-``trst_ni``         in     1       JTAG reset, active low, asynchronous
-``tms_i``           in     1       JTAG mode select
-``tdi_i``           in     1       JTAG data in
-``tdo_o``           out    1       JTAG data out, changes on the falling edge
-``tdo_en_o``        out    1       JTAG data out enable
-``ring_tx_data_o``  out    4 x 8   transmit byte of each ring
-``ring_rx_data_i``  in     4 x 8   receive byte of each ring
-``irq_o``           out    1       level interrupt
-==================  =====  ======  ==========================================
+==================  ===  =====  ==========================================
+Port                Dir  Width  Function
+==================  ===  =====  ==========================================
+``clk_i``           in   1      core clock
+``rst_ni``          in   1      core reset, active low, asynchronous
+``paddr_i``         in   32     APB4 address
+``psel_i``          in   1      APB4 select
+``penable_i``       in   1      APB4 enable
+``pwrite_i``        in   1      APB4 write
+``pwdata_i``        in   32     APB4 write data
+``pstrb_i``         in   4      APB4 write strobes
+``pprot_i``         in   3      APB4 protection, ignored
+``prdata_o``        out  32     APB4 read data
+``pready_o``        out  1      APB4 ready
+``pslverr_o``       out  1      APB4 slave error
+``tck_i``           in   1      JTAG test clock
+``trst_ni``         in   1      JTAG reset, active low, asynchronous
+``tms_i``           in   1      JTAG mode select
+``tdi_i``           in   1      JTAG data in
+``tdo_o``           out  1      JTAG data out, changes on the falling edge
+``tdo_en_o``        out  1      JTAG data out enable
+``ring_tx_data_o``  out  4 x 8  transmit byte of each ring
+``ring_rx_data_i``  in   4 x 8  receive byte of each ring
+``irq_o``           out  1      level interrupt
+==================  ===  =====  ==========================================
 
 The build parameters of ``mpsn_ctrl`` are listed below.
 
-================  =======  ===================================================
-Parameter         Default  Function
-================  =======  ===================================================
-``TapEnable``     1        the TAP is built
-``SeqEnable``     1        the command-list sequencer is built
-``BcastEnable``   1        broadcast writes are built
-================  =======  ===================================================
+===============  =======  ===================================================
+Parameter        Default  Function
+===============  =======  ===================================================
+``TapEnable``    1        the TAP is built
+``SeqEnable``    1        the command-list sequencer is built
+``BcastEnable``  1        broadcast writes are built
+===============  =======  ===================================================
 
 A reduced build keeps every port. A TAP left out drives ``tdo_o`` and
 ``tdo_en_o`` low. A request for a feature that is left out ends with the code
@@ -93,24 +93,24 @@ Ring node
 The ports of ``mpsn_node`` are listed below. The instrument port belongs to
 the instrument domain and every other port to the core domain.
 
-========================  =====  ======  =====================================
-Port                      Dir    Width   Function
-========================  =====  ======  =====================================
-``clk_i``                 in     1       core clock
-``rst_ni``                in     1       ring-side reset, active low, asynchronous
-``node_id_i``             in     6       node address strap, static
-``ring_data_i``           in     8       ring byte from the upstream neighbour
-``ring_data_o``           out    8       ring byte to the downstream neighbour
-``inst_clk_i``            in     1       instrument register clock
-``inst_rst_ni``           in     1       instrument reset, active low, asynchronous
-``inst_req_o``            out    1       instrument access request
-``inst_write_o``          out    1       access is a write
-``inst_addr_o``           out    15      instrument register address
-``inst_wdata_o``          out    32      write data
-``inst_ack_i``            in     1       access completes in this cycle
-``inst_rdata_i``          in     32      read data, valid with ``inst_ack_i``
-``inst_side_effect_i``    in     1       the read had a side effect, valid with ``inst_ack_i``
-========================  =====  ======  =====================================
+======================  ===  =====  =====================================================
+Port                    Dir  Width  Function
+======================  ===  =====  =====================================================
+``clk_i``               in   1      core clock
+``rst_ni``              in   1      ring-side reset, active low, asynchronous
+``node_id_i``           in   6      node address strap, static
+``ring_data_i``         in   8      ring byte from the upstream neighbour
+``ring_data_o``         out  8      ring byte to the downstream neighbour
+``inst_clk_i``          in   1      instrument register clock
+``inst_rst_ni``         in   1      instrument reset, active low, asynchronous
+``inst_req_o``          out  1      instrument access request
+``inst_write_o``        out  1      access is a write
+``inst_addr_o``         out  15     instrument register address
+``inst_wdata_o``        out  32     write data
+``inst_ack_i``          in   1      access completes in this cycle
+``inst_rdata_i``        in   32     read data, valid with ``inst_ack_i``
+``inst_side_effect_i``  in   1      the read had a side effect, valid with ``inst_ack_i``
+======================  ===  =====  =====================================================
 
 The instrument port uses a request and acknowledge handshake on
 ``inst_clk_i``. The node holds ``inst_req_o`` and the address, write flag and
@@ -143,18 +143,18 @@ Bytes    Content
 
 The header fields are listed below, from the most significant bit of byte 0.
 
-==========  =====  =======  ==================================================
-Field       Bits   Byte     Meaning
-==========  =====  =======  ==================================================
-kind        2      0[7:6]   0 idle, 1 request, 2 response, 3 broadcast
-node        6      0[5:0]   target node, or group number of a broadcast
-tag         4      1[7:4]   controller tag of the transaction
-host        2      1[3:2]   0 APB, 1 TAP, 2 sequencer
-op          2      1[1:0]   0 read, 1 write, 2 compare-and-write, 3 sync
-retry       1      2[7]     set on every retransmission
-seq         7      2[6:0]   sequence number of the host and node pair
-addr        16     3, 4     register address, bit 15 set selects node-local
-==========  =====  =======  ==================================================
+=====  ====  ======  ==================================================
+Field  Bits  Byte    Meaning
+=====  ====  ======  ==================================================
+kind   2     0[7:6]  0 idle, 1 request, 2 response, 3 broadcast
+node   6     0[5:0]  target node, or group number of a broadcast
+tag    4     1[7:4]  controller tag of the transaction
+host   2     1[3:2]  0 APB, 1 TAP, 2 sequencer
+op     2     1[1:0]  0 read, 1 write, 2 compare-and-write, 3 sync
+retry  1     2[7]    set on every retransmission
+seq    7     2[6:0]  sequence number of the host and node pair
+addr   16    3, 4    register address, bit 15 set selects node-local
+=====  ====  ======  ==================================================
 
 A request payload holds ``word0`` in bytes 6 to 9 and ``word1`` in bytes 10
 to 13. A write carries its data in ``word0`` and zero in ``word1``. A
@@ -165,33 +165,33 @@ record.
 
 A response payload holds the fields below.
 
-=======  =========  ===========================================================
-Byte     Field      Meaning
-=======  =========  ===========================================================
-6[7]     final      0 PENDING, 1 FINAL
-6[6:3]   code       node status code
-6[2]     effect     the read had a side effect
-6[1]     replay     the answer was taken from the node's cache
-6[0]     reserved   zero
-7        info       zero
-8 to 11  data       read data, current value or record
-12, 13   reserved   zero
-=======  =========  ===========================================================
+=======  ========  ===========================================================
+Byte     Field     Meaning
+=======  ========  ===========================================================
+6[7]     final     0 PENDING, 1 FINAL
+6[6:3]   code      node status code
+6[2]     effect    the read had a side effect
+6[1]     replay    the answer was taken from the node's cache
+6[0]     reserved  zero
+7        info      zero
+8 to 11  data      read data, current value or record
+12, 13   reserved  zero
+=======  ========  ===========================================================
 
 The node status codes are listed below.
 
-=====  ==================  ===================================================
-Code   Name                Meaning
-=====  ==================  ===================================================
-0      ``OK``              done, read data or old value in ``data``
-1      ``CAS_MISMATCH``    compare failed, not written, current value in ``data``
-2      ``BUSY``            host's queue entry holds another sequence number, not applied
-3      ``STALLED``         bridge stalled on an unconfirmed abort, not applied
-4      ``BRIDGE_TIMEOUT``  instrument clock did not answer, not applied
-5      ``INST_RESET``      instrument domain in reset, not applied
-6      ``NO_RECORD``       retry without a record, not applied
-7      ``BAD_REG``         node-local register missing or read-only, not applied
-=====  ==================  ===================================================
+====  ==================  =============================================================
+Code  Name                Meaning
+====  ==================  =============================================================
+0     ``OK``              done, read data or old value in ``data``
+1     ``CAS_MISMATCH``    compare failed, not written, current value in ``data``
+2     ``BUSY``            host's queue entry holds another sequence number, not applied
+3     ``STALLED``         bridge stalled on an unconfirmed abort, not applied
+4     ``BRIDGE_TIMEOUT``  instrument clock did not answer, not applied
+5     ``INST_RESET``      instrument domain in reset, not applied
+6     ``NO_RECORD``       retry without a record, not applied
+7     ``BAD_REG``         node-local register missing or read-only, not applied
+====  ==================  =============================================================
 
 An idle packet has kind idle, every other header bit zero and a zero
 payload before scrambling. Its 16 bytes are fixed (vector V1 below).
@@ -239,21 +239,21 @@ Worked Vectors
 The vectors below were computed by an independent implementation of the
 rules above and are given in wire order. They are used by the package test.
 
-====  ===================================================  ===============================================
-ID    Packet                                               Bytes 0 to 15
-====  ===================================================  ===============================================
-V1    idle                                                 00 00 00 00 00 55 11 0C FC C7 71 0F 1C A8 A4 3F
-V2    write, node 5, tag 3, host 0, seq 5, addr 0010,      45 31 05 00 10 7F 83 F3 36 75 E1 E9 54 2C 5D 8E
-      data 12345678
-V3    V2 converted by node 5 to PENDING                    85 31 05 00 10 20 91 C7 60 0D E1 E9 54 2C 95 09
-V4    FINAL OK response to V2                              85 31 05 00 10 20 11 C7 60 0D E1 E9 54 2C 68 88
-V5    FINAL OK read response, node 63, tag 15, host 1,     BF F4 FF 80 00 62 79 5C 37 A9 B8 54 20 D0 A3 D3
-      retry, seq 127, addr 8000, data CAFEF00D
-V6    broadcast write, group 2, tag 7, host 2, seq 9,      C2 79 09 01 23 9C 5D 2C CE BF 75 66 A7 1D E5 DA
-      addr 0123, data 0000ABCD
-V7    compare-and-write, node 9, tag 0, host 0, seq 33,    49 02 21 00 42 2B 8D 68 7E 95 A0 0A 21 26 9C 26
-      addr 0042, expected 10, new 11
-====  ===================================================  ===============================================
+==  =================================================  ===============================================
+ID  Packet                                             Bytes 0 to 15
+==  =================================================  ===============================================
+V1  idle                                               00 00 00 00 00 55 11 0C FC C7 71 0F 1C A8 A4 3F
+V2  write, node 5, tag 3, host 0, seq 5, addr 0010,    45 31 05 00 10 7F 83 F3 36 75 E1 E9 54 2C 5D 8E
+    data 12345678
+V3  V2 converted by node 5 to PENDING                  85 31 05 00 10 20 91 C7 60 0D E1 E9 54 2C 95 09
+V4  FINAL OK response to V2                            85 31 05 00 10 20 11 C7 60 0D E1 E9 54 2C 68 88
+V5  FINAL OK read response, node 63, tag 15, host 1,   BF F4 FF 80 00 62 79 5C 37 A9 B8 54 20 D0 A3 D3
+    retry, seq 127, addr 8000, data CAFEF00D
+V6  broadcast write, group 2, tag 7, host 2, seq 9,    C2 79 09 01 23 9C 5D 2C CE BF 75 66 A7 1D E5 DA
+    addr 0123, data 0000ABCD
+V7  compare-and-write, node 9, tag 0, host 0, seq 33,  49 02 21 00 42 2B 8D 68 7E 95 A0 0A 21 26 9C 26
+    addr 0042, expected 10, new 11
+==  =================================================  ===============================================
 
 In a stream of idle packets only byte phase 0 holds a good header.
 
@@ -274,20 +274,27 @@ rules below.
 * HUNT: no phase has a good header in its last check. PRESYNC: some phase
   has at least one good header and no phase is locked.
 * The delineator enters SYNC on the first phase whose count reaches DELTA,
-  with the first good header counted. Where two phases reach DELTA in one
+  with the first good header counted, or at the next good header of a phase
+  whose count was kept at DELTA or more when SYNC was left. Where two phases reach DELTA in one
   cycle the earlier byte wins.
 * In SYNC the locked phase keeps a count of consecutive bad headers. At
   ALPHA bad headers the delineator returns to HUNT (or PRESYNC), the
   counts of the other phases kept.
 * In SYNC, when the locked phase has two or more consecutive bad headers and
   another phase has a count of at least DELTA, the lock moves to that phase.
-  A single header error never moves the lock.
+  The rule is checked at every header: either another phase reaches DELTA
+  while the lock has two or more bad headers in a row, or the lock's second
+  bad header finds a phase already at DELTA, and the lock then moves to the
+  next such phase in byte order. A single header error never moves the lock,
+  and where a move and ALPHA apply at once the move wins.
 * The counts of every phase keep running in every state.
 
 ALPHA and DELTA come from registers with defaults 7 and 6 and a range of 1
 to 15. After a garbage burst or a dropped or duplicated byte ends, the
 receiver is back in SYNC within DELTA+1 packet times (112 bytes at the
-defaults) when the ring carries packets with varying headers.
+defaults) when the ring carries packets with varying headers. At DELTA 1 a
+false good header inside a payload can hold a wrong lock for one more packet
+time, so the bound is then DELTA+2 packet times.
 
 A node forwards every byte in every state. It converts and answers requests
 only in SYNC, and inserts a packet only while the last header at the locked
@@ -303,25 +310,27 @@ A host request (type ``host_req_t``) names one of the operations below, a
 ring, a node or group, a register address and the data, mask and poll
 fields.
 
-=============  ===========================================================  =========
-Operation      Action                                                       Data back
-=============  ===========================================================  =========
-read           one read packet                                              yes
-write          one write packet                                             no
-rmw            read, then compare-and-write of (old & ~mask) | (data & mask)   yes
-poll           reads every interval until (value & mask) = data or timeout  yes
-broadcast      one write to every member of a group                         yes
-reserve        exclusive access to one node for this host                   no
-release        ends this host's reservation of one node                     no
-=============  ===========================================================  =========
+=========  =============================================================  =========
+Operation  Action                                                         Data back
+=========  =============================================================  =========
+read       one read packet                                                yes
+write      one write packet                                               no
+rmw        read, then compare-and-write of (old & ~mask) | (data & mask)  yes
+poll       reads every interval until (value & mask) = data or timeout    yes
+broadcast  one write to every member of a group                           yes
+reserve    exclusive access to one node for this host                     no
+release    ends this host's reservation of one node                       no
+=========  =============================================================  =========
 
 An rmw whose compare-and-write finds the register changed merges the current
 value returned by the node with the host data and mask again and sends a new
 compare-and-write, up to ``RMW_LIMIT`` compare-and-writes in all, after which
 it ends with ``CONFLICT``. The data returned is the value written. A poll
-returns the last value read. A broadcast returns the number of
-acknowledgements in ``data``, and the node bitmap of its acknowledgements
-stays readable in ``BCAST_MAP``.
+returns the last value read. A broadcast returns the number of ``OK``
+acknowledgements in ``data``, and the node bitmap of those acknowledgements
+stays readable in ``BCAST_MAP``. It ends ``OK`` when that number reaches the
+expected count, and ``PARTIAL`` at its last deadline otherwise, or at once
+when an acknowledgement carries any other code.
 
 Poll interval and timeout are counted in ticks of a shared timebase,
 ``TICK_DIV`` core cycles each (1 us at the default). The first read is sent
@@ -336,29 +345,35 @@ Completion codes
 ----------------
 
 Every request ends with exactly one completion record (type
-``host_cpl_t``) holding the host, ring, ticket, code and data. The codes are
+``host_cpl_t``) holding the host, ring, ticket, code and data. Every request
+that a host port accepts takes the next ticket of that host, including a
+request that ends at once. The record carries data (``has_data``) for a read or rmw that ends ``OK``,
+for a poll that has completed at least one read, and for every broadcast,
+and no data otherwise (``CONFLICT`` included). The one exception to exactly one completion is a core reset,
+which ends every request held in the controller without a record (see
+Resets). The codes are
 listed below.
 
-=====  =================  =====================================================
-Code   Name               Meaning
-=====  =================  =====================================================
-0      ``OK``             done
-1      ``CONFLICT``       rmw found the register changed ``RMW_LIMIT`` times, not written
-2      ``TIMEOUT``        no final answer within the retry budget, outcome unknown
-3      ``NOT_SENT``       last deadline passed before the first transmission, not applied
-4      ``BUSY``           node answered ``BUSY`` or ``STALLED``, not applied
-5      ``BRIDGE_TIMEOUT`` node answered ``BRIDGE_TIMEOUT``, not applied
-6      ``INST_RESET``     node answered ``INST_RESET``, not applied
-7      ``NO_RECORD``      node answered ``NO_RECORD``, outcome unknown
-8      ``BAD_REG``        node answered ``BAD_REG``, not applied
-9      ``RESERVED``       node reserved by another host, not sent
-10     ``NODE_FAILED``    node marked failed, not sent
-11     ``RING_DOWN``      ring down, not sent
-12     ``POLL_TIMEOUT``   poll did not match before its timeout
-13     ``PARTIAL``        broadcast ended with fewer acknowledgements than expected
-14     ``UNSUPPORTED``    operation invalid or not built, not sent
-15     ``CORE_RESET``     TAP request ended by a core reset
-=====  =================  =====================================================
+====  ================================================================  ===============================================================
+Code  Name                                                              Meaning
+====  ================================================================  ===============================================================
+0     ``OK``                                                            done
+1     ``CONFLICT``                                                      rmw found the register changed ``RMW_LIMIT`` times, not written
+2     ``TIMEOUT``                                                       no final answer within the retry budget, outcome unknown
+3     ``NOT_SENT``                                                      last deadline passed before the first transmission, not applied
+4     ``BUSY``                                                          node answered ``BUSY`` or ``STALLED``, not applied
+5     ``BRIDGE_TIMEOUT`` node answered ``BRIDGE_TIMEOUT``, not applied
+6     ``INST_RESET``                                                    node answered ``INST_RESET``, not applied
+7     ``NO_RECORD``                                                     node answered ``NO_RECORD``, outcome unknown
+8     ``BAD_REG``                                                       node answered ``BAD_REG``, not applied
+9     ``RESERVED``                                                      node reserved by another host, not sent
+10    ``NODE_FAILED``                                                   node marked failed, not sent
+11    ``RING_DOWN``                                                     ring down, not sent
+12    ``POLL_TIMEOUT``                                                  poll did not match before its timeout
+13    ``PARTIAL``                                                       broadcast ended with fewer acknowledgements than expected
+14    ``UNSUPPORTED``                                                   operation invalid or not built, not sent
+15    ``CORE_RESET``                                                    TAP request ended by a core reset
+====  ================================================================  ===============================================================
 
 ``TIMEOUT`` and ``NO_RECORD`` are the only codes that leave the outcome of a
 write open. Software reads the node's record registers (``RECORD``) to learn
@@ -371,20 +386,22 @@ A packet phase is one read, write, compare-and-write, sync or broadcast
 packet of a transaction. Each phase starts when its tag is allocated at time
 t0. Attempt k (k = 1 to R) is retransmitted at t0 + k x T when no final
 answer has been accepted, and the phase ends with its failure code at
-t0 + (R+1) x T, where T is ``ATTEMPT_TIME`` and R is ``RETRY_LIMIT``. The
-completion is presented to its host within 8 cycles of the end of the phase.
+t0 + (R+1) x T, where T is ``ATTEMPT_TIME`` and R is ``RETRY_LIMIT``, both
+taken when the tag is allocated. Deadlines are found by a scan of the tags
+and act 1 to 16 cycles after their time, and the completion is presented to
+its host within 32 cycles of the end of the phase.
 The budgets per operation are listed below, each increased by one phase when
 the host and node pair must be synchronized first.
 
-=============  ============================================================
-Operation      Budget
-=============  ============================================================
-read, write    one phase
-rmw            one read phase and up to ``RMW_LIMIT`` compare-and-write phases
-poll           until its timeout plus one tick, each read one phase
-broadcast      one phase, plus the synchronization of every node of the ring before the host's first broadcast
-reserve        until no other host's tag names the node, see below
-=============  ============================================================
+===========  ===============================================================================================
+Operation    Budget
+===========  ===============================================================================================
+read, write  one phase
+rmw          one read phase and up to ``RMW_LIMIT`` compare-and-write phases
+poll         until its timeout plus one tick, each read one phase
+broadcast    one phase, plus the synchronization of every node of the ring before the host's first broadcast
+reserve      until no other host's tag names the node, see below
+===========  ===============================================================================================
 
 A request waits in its host's ring queue before its tag is allocated, and
 that time is not part of its budget.
@@ -404,11 +421,13 @@ address into a response as byte 0 passes, before the HEC is known. When the
 HEC turns out good, the node decides the payload by the rules below, in
 order, for a request from host h with sequence number s.
 
-#. op sync: FINAL ``OK`` with the host's record in ``data`` (see below).
+#. op sync: PENDING while the queue entry of host h is occupied, otherwise
+   FINAL ``OK`` with the host's record in ``data`` (see below).
 #. The queue entry of host h holds sequence number s: PENDING.
 #. Retry flag set and no record for host h: FINAL ``NO_RECORD``.
-#. Retry flag set and the record of host h holds s and is done: FINAL from the
-   cached response, with the replay flag set.
+#. Retry flag set and the record of host h holds s, op and register address
+   of this request and is done: FINAL from the cached response, with the
+   replay flag set.
 #. Node-local register: FINAL at once.
 #. The queue entry of host h holds another request: FINAL ``BUSY``.
 #. The instrument domain is in reset: FINAL ``INST_RESET``.
@@ -424,13 +443,20 @@ retransmits.
 The record
 ----------
 
-The node keeps a record for each host: a valid flag, the sequence number of
-the last request from that host whose checks were good, a done flag and the
-cached final response (code, effect flag and data). A request that passes its
-checks and is not a sync op sets the record to its sequence number. The
-done flag is set with the cached response when the request reaches a final
-answer by rules 4, 5 or by completion of its queued access, and is clear
-after rules 3, 6, 7, 8 and 9. A record therefore never keeps an old sequence
+The node keeps a record for each host: a valid flag, the sequence number, op
+and register address of the last request from that host whose checks were
+good, a done flag and the cached final response (code, effect flag and
+data). A request that passes its checks and is not a sync op, and is not
+answered by rule 3, sets the record to its sequence number, op and address.
+The done flag is set with the cached response when the request reaches a
+final answer in place by rules 4 to 8, refusals included, or when its queued
+access completes while the record still holds its sequence number. It is
+clear after rule 9. A refusal is therefore replayed to a retry of the same
+request, and an access that completes after the record has moved on leaves
+the record alone. A ``NO_RECORD`` answer leaves the record invalid, so every
+retry is refused until a sync op.
+A write response carries zero in ``data``. A request whose host field is 3
+is answered ``BUSY`` and changes nothing. A record therefore never keeps an old sequence
 number across a run of requests that were not done.
 
 A sync op carries the controller's proposed sequence number in ``seq`` and
@@ -439,8 +465,11 @@ record is not valid the node makes it valid with the proposed number and the
 done flag clear. The response carries the record as it stands after that in
 ``data`` (type ``sync_record_t``): bit 8 valid, bit 7 done, bits 6 to 0 the
 sequence number. The sync op sets the host's broadcast record to the
-proposed broadcast number with the applied flag clear. It does not change
-the cached response. The controller continues the pair with the number after
+proposed broadcast number with the applied flag clear, and it drops any
+response of that host still waiting for insertion. It does not change the
+cached response. Because a sync op is answered PENDING while the host's queue
+entry is occupied, an access caught by a controller reset ends before the
+pair is synchronized again. The controller continues the pair with the number after
 the one returned.
 
 After a reset of the ring side every record is invalid, so a retry that
@@ -457,11 +486,17 @@ fresh check bytes, at the next packet boundary at the locked phase.
 
 A packet that arrives while a response is being inserted enters the 16-byte
 insertion buffer, which adds 16 cycles to the forwarding latency of every
-later byte. The buffer drains by dropping the next idle packet or PENDING
-response that reaches it, which restores the two-cycle path. While the buffer
+later byte. The inserted response carries the header of the queued request,
+so its retry flag and tag are those of the attempt that was queued. The buffer drains by dropping the next idle packet or PENDING
+response that reaches it with a good HEC and CRC-16, which restores the
+two-cycle path. The node's own PENDING answers count, and so does the packet
+pushed into the buffer by the insertion, so a host can see an inserted FINAL
+without the PENDING answer before it. While the buffer
 is occupied the node inserts nothing more. A response not inserted within
 ``INSERT_LIMIT`` cycles of completing is dropped from the insertion path but
-stays in the record, so a retry is answered from the cache.
+stays in the record, so a retry is answered from the cache. A newer
+response of a host replaces that host's response still waiting for
+insertion.
 
 Broadcast
 ---------
@@ -481,7 +516,12 @@ record for that host, member or not. A node is a member of group g (g below
    s as not applied.
 
 An acknowledgement is a FINAL response whose header is that of the broadcast
-with kind response and the node field set to the node's own address.
+with kind response and the node field set to the node's own address. It
+carries the code of the write and zero data, and the record is marked
+applied only when that code is ``OK``. The controller counts and maps only
+acknowledgements with code ``OK``. Only broadcasts with op write are
+recorded or applied, and a member applies a broadcast to a node-local
+register at once.
 
 Node-local registers
 --------------------
@@ -489,23 +529,30 @@ Node-local registers
 Registers with address bit 15 set are answered in place by the node. Reads
 and writes are 32 bits. A write to a read-only or missing register, and any
 access to a missing register, is answered ``BAD_REG``. A compare-and-write
-to a writable register compares and writes like an instrument register.
+to a writable register compares and writes like an instrument register, but
+because its expected value arrives after the status byte it is answered
+PENDING in place and its FINAL response is inserted, ``BAD_REG`` for a
+read-only register. It does not take the host's queue entry. The counters
+saturate and are not cleared by a read. ``CRC_ERRORS`` counts requests to
+this node with a good HEC and a bad CRC-16. ``NODE_STATUS[10:8]`` holds one bit per host
+whose queue entry is busy. A read of ``RECORD[h]`` by host h returns the
+record as it stood before that read.
 
-==========  ==================  ======  ===========  ===========================================
-Address     Name                Access  Reset        Fields
-==========  ==================  ======  ===========  ===========================================
-0x8000      ``NODE_INFO``       RO      see fields   [5:0] node address, [15:8] version 1
-0x8001      ``GROUP_MASK``      RW      0            bit g: member of group g
-0x8002      ``DELIN``           RW      0x0000_0607  [3:0] ALPHA, [11:8] DELTA, 0 taken as 1
-0x8003      ``BRIDGE_TIMEOUT``  RW      0x0000_0400  [15:0] core cycles, 0 taken as 1
-0x8004      ``INSERT_LIMIT``    RW      0x0000_0400  [15:0] core cycles
-0x8005      ``HEC_ERRORS``      RO      0            [15:0] bad headers at the locked phase, saturating
-0x8006      ``CRC_ERRORS``      RO      0            [15:0] own requests with bad CRC-16, saturating
-0x8007      ``INSERT_DROPS``    RO      0            [15:0] responses dropped by the insertion limit
-0x8008      ``NODE_STATUS``     RO      0            [1:0] delineation state, [4] stalled, [5] instrument in reset, [10:8] busy queue entries
-0x8010+h    ``RECORD[h]``       RO      0            [8] valid, [7] done, [6:0] sequence number
-0x8014+h    ``BCAST_RECORD[h]`` RO      0            [8] valid, [7] applied, [6:0] sequence number
-==========  ==================  ======  ===========  ===========================================
+========  ======================  ======  =============================================  ========================================================================================
+Address   Name                    Access  Reset                                          Fields
+========  ======================  ======  =============================================  ========================================================================================
+0x8000    ``NODE_INFO``           RO      see fields                                     [5:0] node address, [15:8] version 1
+0x8001    ``GROUP_MASK``          RW      0                                              bit g: member of group g
+0x8002    ``DELIN``               RW      0x0000_0607                                    [3:0] ALPHA, [11:8] DELTA, 0 taken as 1
+0x8003    ``BRIDGE_TIMEOUT``      RW      0x0000_0400                                    [15:0] core cycles, 0 taken as 1
+0x8004    ``INSERT_LIMIT``        RW      0x0000_0400                                    [15:0] core cycles
+0x8005    ``HEC_ERRORS``          RO      0                                              [15:0] bad headers at the locked phase, saturating
+0x8006    ``CRC_ERRORS``          RO      0                                              [15:0] own requests with bad CRC-16, saturating
+0x8007    ``INSERT_DROPS``        RO      0                                              [15:0] responses dropped by the insertion limit
+0x8008    ``NODE_STATUS``         RO      0                                              [1:0] delineation state, [4] stalled, [5] instrument in reset, [10:8] busy queue entries
+0x8010+h  ``RECORD[h]``           RO      0                                              [8] valid, [7] done, [6:0] sequence number
+0x8014+h  ``BCAST_RECORD[h]`` RO  0       [8] valid, [7] applied, [6:0] sequence number
+========  ======================  ======  =============================================  ========================================================================================
 
 Instrument Bridge
 =================
@@ -527,6 +574,21 @@ means not applied. Until that outcome has crossed back the bridge is stalled.
 A retry of the stalled request is answered PENDING by rule 2, never
 ``STALLED``.
 
+An access is raised on ``inst_req_o`` four to five instrument cycles after
+the hand-over, and its result reaches the ring side four to five core cycles
+after the acknowledge. Once the read of a compare-and-write is raised, its
+write follows even when an abort arrives. ``BRIDGE_TIMEOUT`` and
+``INST_RESET`` carry zero data and no side-effect flag. The node reports the
+instrument domain in reset (rule 7 and ``NODE_STATUS[5]``) whenever the
+crossing is down, which includes about 20 core cycles after a ring-side
+reset and the whole time the instrument clock is stopped after one. The
+ring side sees an instrument reset or a stopped clock within 64 core cycles.
+A request handed over before a ring-side reset can still be raised, at most
+once, on the first two instrument edges after that reset, and its result is
+dropped. The instrument registers are expected to be reset by
+``inst_rst_ni``, so an access caught by an instrument reset is either not
+applied or cleared with the register.
+
 Controller Behaviour
 ====================
 
@@ -537,19 +599,36 @@ Each ring has 16 tags. A request receives a tag only when it can be sent:
 its host has no other tag naming the same node on that ring, its node is not
 reserved by another host, not failed, and the ring is up. Reservation,
 failure and ring-down checks are made when the tag would be allocated, and a
-request that fails them completes at once with ``RESERVED``,
-``NODE_FAILED`` or ``RING_DOWN``. The engine looks at the first four entries
-of each host's ring queue and takes, round robin over the hosts, the oldest
-entry whose node is free for that host and that no older entry in the window
-names.
+request that fails them completes at once. The checks are made in the order
+``UNSUPPORTED``, ``RING_DOWN``, ``NODE_FAILED``, ``RESERVED``. Reserve and
+release skip the failed and ring-down checks, one reserve at a time waits on
+each ring, and a release of a node the host does not hold ends ``OK``. The
+engine looks at the first four entries of each host's ring queue and takes,
+round robin over the hosts, the oldest entry whose node is free for that
+host and that no older entry in the window names. A later phase of the same
+request (the compare-and-write of an rmw, a further poll read) that meets a
+ring that is down or a failed node ends ``RING_DOWN`` or ``NODE_FAILED``. A
+poll holds its host and node pair from its acceptance to its completion, so
+the host's later requests to that node complete after it, but it holds no
+tag between its reads. ``req_ready`` of a ring queue is low during reset and
+for one cycle after it.
 
 The engine keeps a 7-bit sequence number for each host and node and a 7-bit
 broadcast sequence number for each host on each ring. After a reset of the
-controller every pair is unsynchronized. Before the first request to an
-unsynchronized pair the engine sends a sync op. A pair becomes
-unsynchronized again when firmware clears the node's failed mark or the node
-answers ``NO_RECORD``. A host's first broadcast on a ring waits until every
-node of that ring (``NODE_COUNT``) is synchronized for that host or failed.
+controller every pair is unsynchronized, and no tag is allocated until
+``QUARANTINE_TIME`` has passed, so an answer to a packet sent before the
+reset can never match. Before the first request to an unsynchronized pair
+the engine sends a sync op. A pair becomes unsynchronized again when
+firmware clears the node's failed mark, when the node answers
+``NO_RECORD``, and when a phase to it ends with ``TIMEOUT`` or ``NOT_SENT``,
+because the node's record may then hold a number the engine will reuse.
+
+A host's first broadcast on a ring waits until every node of that ring
+(``NODE_COUNT``) is synchronized for that host or failed. The host's
+broadcasts on the ring become unsynchronized again when a broadcast ends
+with ``PARTIAL`` or ``TIMEOUT``, and after 64 broadcasts since the last
+synchronization, so a node that missed every broadcast of a whole sequence
+number cycle still holds no record that a new broadcast can match.
 
 Matching
 --------
@@ -563,10 +642,14 @@ informational.
 Quarantine and fail-fast
 ------------------------
 
-A tag whose phase ended while another attempt may still be answered is
-quarantined for ``QUARANTINE_TIME`` cycles before it is reused, so a late
-response never matches a later transaction. Each node has a counter of
-consecutive phases that ended with ``TIMEOUT``. At ``FAIL_LIMIT`` the node is
+A tag is quarantined after every broadcast phase, after every phase that
+ended without a final answer, and after a phase in which more than one
+attempt was sent. A tag whose phase ended while another attempt may still be
+answered is quarantined for ``QUARANTINE_TIME`` cycles before it is reused, so a late
+response never matches a later transaction. An attempt that the transmitter
+takes in the cycle the phase ends counts as sent. Each node has a counter of
+consecutive unicast phases that ended with ``TIMEOUT``, which any other final
+answer clears and which ``NOT_SENT`` leaves alone. At ``FAIL_LIMIT`` the node is
 marked failed and requests to it end with ``NODE_FAILED`` until firmware
 clears the mark.
 
@@ -585,9 +668,11 @@ Transmission
 ------------
 
 The transmitter sends one packet every 16 cycles, in the priority order flush
-idles, retransmissions, due poll reads, new requests in tag allocation order,
-idles. At least one packet in every ``IDLE_MIN`` packets is idle, so nodes near
-the start of the ring can insert.
+idles, retransmissions, due poll reads, new phases in tag allocation order,
+resends of unserved requests, idles. Unserved resends come after new phases
+so that requests to an absent node cannot take every slot. At least one
+packet in every ``IDLE_MIN`` packets is idle, so nodes near the start of the
+ring can insert. ``IDLE_MIN`` 1 makes every packet idle.
 
 Ordering and Outcome
 ====================
@@ -596,21 +681,21 @@ The rules below state the outcome wherever two requests can meet on one
 register or resource. Where a rule says that the order is free, either order
 is a correct outcome.
 
-=========================================  ======================================================================
-Case                                       Outcome
-=========================================  ======================================================================
-one host, one node, several requests       applied and completed in acceptance order
-one host, different nodes                  order free
-two hosts, one register, read or write     order free, each request applied exactly once
-rmw against a write from another host      the compare-and-write never overwrites the write, the rmw merges again or ends ``CONFLICT``
-two rmw on one register                    both merges take effect, in either order, or one ends ``CONFLICT``
-poll against a write of the same host      the poll's reads follow the earlier write
-poll against a write of another host       order free
-broadcast against unicast, same host       a broadcast waits for the host's earlier requests on the ring and the host's later requests wait for it
-broadcast against unicast, two hosts       order free, except that a reserved node refuses other hosts' broadcasts
-reserve against queued requests            requests of other hosts allocated after the reserve completes end ``RESERVED``
-node-local register against instruments    answered at once, independent of the queued access
-=========================================  ======================================================================
+=======================================  =======================================================================================================
+Case                                     Outcome
+=======================================  =======================================================================================================
+one host, one node, several requests     applied and completed in acceptance order
+one host, different nodes                order free
+two hosts, one register, read or write   order free, each request applied exactly once
+rmw against a write from another host    the compare-and-write never overwrites the write, the rmw merges again or ends ``CONFLICT``
+two rmw on one register                  both merges take effect, in either order, or one ends ``CONFLICT``
+poll against a write of the same host    the poll's reads follow the earlier write
+poll against a write of another host     order free
+broadcast against unicast, same host     a broadcast waits for the host's earlier requests on the ring and the host's later requests wait for it
+broadcast against unicast, two hosts     order free, except that a reserved node refuses other hosts' broadcasts
+reserve against queued requests          requests of other hosts allocated after the reserve completes end ``RESERVED``
+node-local register against instruments  answered at once, independent of the queued access
+=======================================  =======================================================================================================
 
 A reserve completes only when no other host has a tag in flight or in
 quarantine that names the node, and no other host has a broadcast in flight
@@ -624,14 +709,17 @@ Resets
 ======
 
 Every domain has its own active-low reset, asserted asynchronously and
-released through a reset synchronizer. No port accepts a transfer while the
+released through a two-stage reset synchronizer, so logic leaves reset on
+the second rising edge of its clock after the reset input rises. No port accepts a transfer while the
 logic behind it is in reset. The effect of each reset alone is listed below.
 
-===========================  ==================================================================
+===========================  =====================================================================
 Reset                        Effect
-===========================  ==================================================================
-core (``rst_ni``)            controller cleared, every pair unsynchronized, ``pready_o`` low
-                             during reset, rings transmit zero bytes and start with a flush
+===========================  =====================================================================
+core (``rst_ni``)            controller cleared, requests held in it and the completion FIFO
+                             dropped without a record, every pair unsynchronized, ``pready_o`` low
+                             until the synchronized reset is released, rings transmit zero
+                             bytes during reset and start with a flush
                              after release, handed-over TAP requests complete on the TAP side
                              with ``CORE_RESET``, Update-DR refused while in reset
 TAP (``trst_ni``)            TAP controller to Test-Logic-Reset, TAP requests already in the
@@ -644,7 +732,7 @@ node ring side (``rst_ni``)  delineator to HUNT, queue, records and caches clear
                              until acknowledged and its result discarded
 node instrument side         acts as an abort, the access in flight ends with ``INST_RESET``,
 (``inst_rst_ni``)            requests meanwhile are answered ``INST_RESET``
-===========================  ==================================================================
+===========================  =====================================================================
 
 Registers
 =========
@@ -653,17 +741,21 @@ APB access
 ----------
 
 The APB slave decodes ``paddr_i`` as below. Every access is 32 bits wide,
-and a CSR write with ``pstrb_i`` other than 1111 ends with ``pslverr_o`` and
-has no effect. Every transfer completes with at most two wait states.
+and a CSR or window write with ``pstrb_i`` other than 1111 ends with
+``pslverr_o`` and has no effect. ``paddr_i[1:0]`` is ignored. Writes, window
+writes and reads of ``DESC_*``, ``TICKET`` and ``CPL_*`` complete without a
+wait state, and other register reads with one. A transfer that is caught by
+a core reset is dropped, and the same transfer presented after the release
+is handled as new.
 
-=======================  ==================================================================
-Address                  Use
-=======================  ==================================================================
-0x0000_0000 to 0x0FFF    control and status registers
+==========================  ==================================================================
+Address                     Use
+==========================  ==================================================================
+0x0000_0000 to 0x0FFF       control and status registers
 0x8000_0000 to 0xBFFF_FFFF  instrument window: ring ``paddr_i[25:24]``, node ``[23:18]``,
-                         register ``[17:2]``
-other                    ``pslverr_o``
-=======================  ==================================================================
+                            register ``[17:2]``, bits 29 to 26 ignored
+other                       ``pslverr_o``
+==========================  ==================================================================
 
 A write to the instrument window is one posted write request of host 0, and
 takes the ticket in ``TICKET``. A read of the window ends with
@@ -677,9 +769,9 @@ The controller registers are listed below. Offsets are in bytes. RW1C bits
 are cleared by writing one, RW1S bits are set by writing one and clear
 themselves.
 
-======  ===================  ======  ===========  =============================================================
+======  ===================  ======  ===========  =======================================================================================================
 Offset  Name                 Access  Reset        Fields
-======  ===================  ======  ===========  =============================================================
+======  ===================  ======  ===========  =======================================================================================================
 0x000   ``ID``               RO      0x4D50_0100  block identifier and version
 0x004   ``BUILD``            RO      see fields   [0] TAP, [1] sequencer, [2] broadcast, [7:4] rings 4, [15:8] tags 16
 0x008   ``RING_CTRL``        RW1S    0            [3:0] resynchronize ring r
@@ -711,9 +803,18 @@ Offset  Name                 Access  Reset        Fields
 0x200   ``COUNT[r][k]``      RO      0            at 0x200+0x20r+4k: [15:0] saturating counter k of ring r, cleared on read
 0x300   ``IRQ_STATUS``       RW1C    0            [3:0] ring down, [7:4] node failed on ring r, [8] fault record, [9] fault overflow, [10] sequencer done
 0x304   ``IRQ_MASK``         RW      0            same bits, 1 enables
-0x308   ``FAULT_HEAD``       RO      0            [31] valid, [25:24] ring, [21:16] node, [11:8] tag, [3:0] cause, read pops
+0x308   ``FAULT_HEAD``       RO      0            [31] valid, [25:24] ring, [21:16] node, [11:8] tag, [3:0] cause, read pops, not built
 0x30C   ``FAULT_OVERFLOW``   RO      0            [15:0] records lost, cleared on read
-======  ===================  ======  ===========  =============================================================
+======  ===================  ======  ===========  =======================================================================================================
+
+An offset inside the CSR range that holds no register reads zero and
+ignores writes, and a write to a read-only register is ignored, both without
+an error. A configuration field that is out of range is used as the nearest
+value in range (``NODE_COUNT`` 0 as 1 and above 64 as 64), and reads back as
+written. An interrupt cause is set on the rising edge of a ring going down
+and on every new failed-node bit, and ``irq_o`` follows the status and mask
+one cycle later. A counter read in the same cycle as an event restarts the
+counter at 1. ``BUILD`` reports a unit present when its parameter is set.
 
 The ring counters ``COUNT[r][k]`` are, by index k: 0 bad HEC in SYNC, 1 bad
 CRC-16, 2 stale response, 3 duplicate response, 4 unserved request, 5
@@ -728,19 +829,112 @@ its completion.
 Test Access Port
 ================
 
-The TAP follows IEEE 1149.1 with a 4-bit instruction register. Instruction
-0001 selects ``IDCODE`` (0x1D50_0001), 1000 selects ``PACKET`` and every
-other value selects ``BYPASS``. The ``PACKET`` data register is 144 bits
-long. On Update-DR with bit 143 set, bits 137 to 0 are handed to the core as
-a request of host 1 with the layout of ``host_req_t`` without its host
-field. Capture-DR loads bit 143 completion valid, bit 142 core in reset,
-bit 141 last request refused, and in bits 48 to 0 the oldest completion
-(ring, ticket, code, data follows, data), which the capture pops. The TAP is
-not built in this revision.
+The TAP follows IEEE 1149.1 with a 4-bit instruction register whose capture
+value is 0001. Instruction 0001 selects ``IDCODE`` (0x1D50_0001), 1000 selects
+``PACKET`` and every other value selects ``BYPASS``. Test-Logic-Reset selects
+``IDCODE``. TDI enters at the most significant bit of a data register and
+bit 0 leaves first on ``tdo_o``.
+
+The ``PACKET`` data register is 144 bits long. On Update-DR with bit 143
+set, the fields below are handed to the core as a request of host 1. Bits
+142 to 138 are ignored.
+
+=======  =============  ==================================
+Bits     Field          Meaning
+=======  =============  ==================================
+137:135  op             operation, as ``host_op_e``
+134:133  ring           ring
+132:127  node           node or group
+126:111  addr           register address
+110:79   data           data or poll expected value
+78:47    mask           rmw or poll mask
+46:31    poll_interval  ticks
+30:15    poll_timeout   ticks
+14:8     ack_expected   broadcast acknowledgements
+7:0      ticket         ignored, the TAP assigns its own
+=======  =============  ==================================
+
+Capture-DR loads the fields below and pops the oldest completion it shows.
+
+======  ==========  ======================================================================
+Bits    Field       Meaning
+======  ==========  ======================================================================
+143     valid       a completion is shown in bits 48 to 0
+142     core_reset  the core is in reset as seen from TCK
+141     refused     the last Update-DR was refused
+140     crossing    the last request is still crossing, scan again
+139:49  zero
+48:0    completion  ``host_cpl_t`` with host 1, ring, TAP ticket, code, ``has_data``, data
+======  ==========  ======================================================================
+
+A request is refused, and has no effect, when the TAP's eight completion
+entries (held or reserved) are all in use, when the core is in reset, when
+the previous request is still crossing, when the ring's host 1 queue is not
+ready, or while requests of an earlier TAP session still run after a TAP
+reset. TAP tickets count per accepted request and restart at 0 on
+``trst_ni``. Completions are returned in the order they reach the TAP, and
+the order among completions ended together by a core reset is free. A
+completion ended by a core reset carries ``CORE_RESET``, ``has_data`` by op
+and zero data.
+
+After a TAP reset the TAP's reservations are released, and the release is
+held until every request of the earlier session has completed, so an old
+reserve can never be granted. The TAP state machine takes ``trst_ni``
+directly, as the standard asks, and the completion entries leave reset with
+a synchronized release, so ``core_reset`` can read 1 for about four TCK
+cycles after ``trst_ni`` rises.
 
 Command-List Sequencer
 ======================
 
-The sequencer issues a 512-entry list of requests as host 2 and writes each
-completion to a 512-entry completion queue. Its registers are placed from
-offset 0x400. The sequencer is not built in this revision.
+The sequencer issues a list of up to 512 requests as host 2 and writes each
+completion, with its list index, to a 512-entry completion queue. An entry
+is written through five staging registers and stored by a write to
+``SEQ_LIST_WRITE``. Its layout is given below.
+
+====  =========================================================================================
+Word  Fields
+====  =========================================================================================
+0     [2:0] op, [5:4] ring, [13:8] node or group, [22:16] acknowledgements expected,
+      [24] fence, [25] skip condition (0 on match, 1 on timeout)
+1     [15:0] register, [24:16] skip count k
+2     data, or expected value of a poll
+3     mask
+4     [15:0] poll interval, [31:16] poll timeout, in ticks
+====  =========================================================================================
+
+Entries from ``SEQ_RANGE`` first to last are issued back to back while
+completion entries are free, one per cycle at most. An entry with its fence
+bit set is issued only after the completion of every earlier entry has been
+written to the queue. A poll with a skip count k above 0 is always fenced,
+and nothing after it is issued until its completion is written. It then
+skips the next k entries when its code is ``OK`` and the condition is on
+match, or when its code is ``POLL_TIMEOUT`` and the condition is on timeout.
+Any other code never skips.
+
+Stop pauses the list and start resumes it at the next index. Abort ends the
+list, and entries in flight complete normally. Both act in the cycle their
+write completes, and where one write sets several bits abort wins over stop
+and stop over start. The list ends once nothing is in flight after its last
+entry or an abort, which sets done and the interrupt cause
+``IRQ_STATUS[10]``. Start clears done and aborted. The list RAM is not
+cleared by a core reset and cannot be read back. The sequencer's registers
+are listed below.
+
+======  ==================  ======  ===========  =========================================================================================================
+Offset  Name                Access  Reset        Fields
+======  ==================  ======  ===========  =========================================================================================================
+0x400   ``SEQ_CTRL``        RW1S    0            [0] start, [1] stop, [2] abort
+0x404   ``SEQ_STATUS``      RO      0            [0] running, [1] stopped, [2] ending, [3] done, [4] aborted, [17:8] next index, [28:20] entries in flight
+0x408   ``SEQ_RANGE``       RW      0x01FF_0000  [8:0] first, [24:16] last, ignored while running
+0x40C   ``SEQ_LIST_ADDR``   RW      0            [8:0] index of the next list write, incremented by each write
+0x410   ``SEQ_LIST_WORD``   RW      0            at 0x410+4w: staged entry word w, w = 0 to 4
+0x424   ``SEQ_LIST_WRITE``  WO      --           stores the staged words at ``SEQ_LIST_ADDR``, ignored while running
+0x430   ``SEQ_CQ_HEAD``     RO      0            [31] valid, [30] data follows, [27:24] code, [21:20] ring, [8:0] list index
+0x434   ``SEQ_CQ_DATA``     RO      0            data of the head entry
+0x438   ``SEQ_CQ_LEVEL``    RO      0            [9:0] entries held, [24:16] entries reserved
+======  ==================  ======  ===========  =========================================================================================================
+
+``SEQ_CQ_HEAD`` and ``SEQ_CQ_DATA`` pop like ``CPL_HEAD`` and ``CPL_DATA``.
+Host 2 uses 8-bit tickets and never reuses one in flight. With
+``SeqEnable`` 0 the registers from 0x400 read zero.
