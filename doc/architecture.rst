@@ -227,6 +227,10 @@ T+17       effects committed
 T+k+2      byte k on ``ring_data_o``, or T+k+18 while the buffer holds traffic
 =========  ==================================================================
 
+The rules are decided at T+6 and committed at T+17. A completion of the
+same host's access waits while that host's request is between decision and
+commit, so the rules act as if each request were applied in one step.
+
 An insertion starts with byte 0 in stage 1, so an inserted byte 0 leaves two
 cycles after the insertion begins. A packet is dropped from the buffer at
 its byte 15, and the direct path resumes in the next cycle. Each host has an

@@ -423,7 +423,8 @@ order, for a request from host h with sequence number s.
 
 #. op sync: PENDING while the queue entry of host h is occupied, otherwise
    FINAL ``OK`` with the host's record in ``data`` (see below).
-#. The queue entry of host h holds sequence number s: PENDING.
+#. The queue entry of host h holds a unicast request with sequence number s:
+   PENDING.
 #. Retry flag set and no record for host h: FINAL ``NO_RECORD``.
 #. Retry flag set and the record of host h holds s, op and register address
    of this request and is done: FINAL from the cached response, with the
@@ -520,8 +521,8 @@ with kind response and the node field set to the node's own address. It
 carries the code of the write and zero data, and the record is marked
 applied only when that code is ``OK``. The controller counts and maps only
 acknowledgements with code ``OK``. Only broadcasts with op write are
-recorded or applied, and a member applies a broadcast to a node-local
-register at once.
+recorded or applied, and a member with a free queue entry applies a
+broadcast to a node-local register at once.
 
 Node-local registers
 --------------------
@@ -531,8 +532,8 @@ and writes are 32 bits. A write to a read-only or missing register, and any
 access to a missing register, is answered ``BAD_REG``. A compare-and-write
 to a writable register compares and writes like an instrument register, but
 because its expected value arrives after the status byte it is answered
-PENDING in place and its FINAL response is inserted, ``BAD_REG`` for a
-read-only register. It does not take the host's queue entry. The counters
+PENDING in place and its FINAL response is inserted. A compare-and-write to
+a read-only register is answered ``BAD_REG`` in place. It does not take the host's queue entry. The counters
 saturate and are not cleared by a read. ``CRC_ERRORS`` counts requests to
 this node with a good HEC and a bad CRC-16. ``NODE_STATUS[10:8]`` holds one bit per host
 whose queue entry is busy. A read of ``RECORD[h]`` by host h returns the

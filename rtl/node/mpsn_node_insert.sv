@@ -20,6 +20,8 @@ module mpsn_node_insert
     input  logic                load_valid_i,
     input  host_t               load_host_i,
     input  insert_slot_t        load_slot_i,
+    input  logic                flush_valid_i,
+    input  host_t               flush_host_i,
     input  logic         [15:0] insert_limit_i,
     output logic         [ 1:0] insert_drops_o
 );
@@ -36,6 +38,7 @@ module mpsn_node_insert
   logic         [NumHosts-1:0]           slot_valid_q;
   logic         [NumHosts-1:0][AgeW-1:0] age_q;
   logic         [NumHosts-1:0]           loading;
+  logic         [NumHosts-1:0]           flushing;
   logic         [NumHosts-1:0]           expire;
   logic         [NumHosts-1:0]           taken;
   logic         [NumHosts-1:0]           pickable;
@@ -48,9 +51,10 @@ module mpsn_node_insert
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
       loading[h]  = load_valid_i && (load_host_i == host_t'(h));
+      flushing[h] = flush_valid_i && (flush_host_i == host_t'(h));
       taken[h]    = start && building[h];
       expire[h]   = slot_valid_q[h] && (age_q[h] >= insert_limit_i);
-      pickable[h] = slot_valid_q[h] && !loading[h] && !expire[h];
+      pickable[h] = slot_valid_q[h] && !loading[h] && !expire[h] && !flushing[h];
     end
   end
 
@@ -72,7 +76,7 @@ module mpsn_node_insert
           slot_q[h]       <= load_slot_i;
           slot_valid_q[h] <= 1'b1;
           age_q[h]        <= '0;
-        end else if (taken[h] || expire[h]) begin
+        end else if (taken[h] || expire[h] || flushing[h]) begin
           slot_valid_q[h] <= 1'b0;
         end else if (slot_valid_q[h] && (age_q[h] != '1)) begin
           age_q[h] <= age_q[h] + AgeW'(1);
@@ -126,7 +130,7 @@ module mpsn_node_insert
   end
 
   assign abort = (build_q inside {BuildHeader, BuildScramble, BuildCheck, BuildReady}) &&
-                 ((building & (loading | expire)) != '0);
+                 ((building & (loading | expire | flushing)) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,6 +254,10 @@ module mpsn_node_insert
   `MPSN_ASSERT_KNOWN(OutSelKnown, out_sel_q, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(BuildKnown, build_q, clk_i, rst_ni)
   `MPSN_ASSERT(LoadHostInRange, load_valid_i |-> load_host_i < host_t'(NumHosts), clk_i, rst_ni)
+  `MPSN_ASSERT(NoLoadWhileFlushed, (loading & flushing) == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(FlushedSlotCleared, flushing != '0 |=> (slot_valid_q & $past(flushing)) == '0,
+               clk_i, rst_ni)
+  `MPSN_ASSERT(FlushedNotStarted, start |-> (building & flushing) == '0, clk_i, rst_ni)
   `MPSN_ASSERT(StartAtBoundary, start |-> boundary_i && last_good_i, clk_i, rst_ni)
   `MPSN_ASSERT(SendInInsert, (build_q == BuildSend) == (out_sel_q == OutInsert), clk_i, rst_ni)
   `MPSN_ASSERT(InsertWholePacket, start |=> (out_sel_q == OutInsert) [* PktBytes - 1], clk_i,

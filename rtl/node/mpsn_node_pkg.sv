@@ -48,7 +48,8 @@ package mpsn_node_pkg;
     RuleInstReset = 4'd8,
     RuleStalled   = 4'd9,
     RuleQueue     = 4'd10,
-    RuleBadHost   = 4'd11
+    RuleBadHost   = 4'd11,
+    RuleSyncWait  = 4'd12
   } node_rule_e;
 
   // ===========================================================================
@@ -64,6 +65,8 @@ package mpsn_node_pkg;
   typedef struct packed {
     logic        valid;
     seq_t        seq;
+    pkt_op_e     op;
+    reg_addr_t   addr;
     logic        done;
     cached_rsp_t rsp;
   } host_record_t;

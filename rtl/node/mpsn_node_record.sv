@@ -21,6 +21,9 @@ module mpsn_node_record
     output node_rule_e                    rule_o,
     output rsp_status_t                   status_o,
     output word_t                         data_o,
+    // Host of a request between decision and commit
+    input  logic                          hold_valid_i,
+    input  host_t                         hold_host_i,
     // Commit after a good CRC-16
     input  logic                          commit_request_i,
     input  logic                          commit_bcast_i,
@@ -39,6 +42,8 @@ module mpsn_node_record
     output logic                          load_valid_o,
     output host_t                         load_host_o,
     output insert_slot_t                  load_slot_o,
+    output logic                          flush_valid_o,
+    output host_t                         flush_host_o,
     // Views
     output host_record_t  [ NumHosts-1:0] records_o,
     output bcast_record_t [ NumHosts-1:0] bcast_records_o,
@@ -69,6 +74,7 @@ module mpsn_node_record
   logic                                       dec_entry_bcast;
   seq_t                                       dec_entry_seq;
   sync_record_t                               dec_sync;
+  logic                                       dec_match;
 
   assign dec_host    = hdr_i.host;
   assign dec_host_ok = (dec_host < host_t'(NumHosts));
@@ -95,6 +101,10 @@ module mpsn_node_record
     dec_sync.seq   = dec_record.valid ? dec_record.seq : hdr_i.seq;
   end
 
+  // Rule 4 needs the whole request to match, not only its sequence number
+  assign dec_match = dec_record.valid && dec_record.done && (dec_record.seq == hdr_i.seq) &&
+                     (dec_record.op == hdr_i.op) && (dec_record.addr == hdr_i.addr);
+
   always_comb begin
     rule_o             = RuleNone;
     status_o           = '0;
@@ -105,6 +115,9 @@ module mpsn_node_record
     if (!dec_host_ok) begin
       rule_o        = RuleBadHost;
       status_o.code = NodeBusy;
+    end else if ((hdr_i.op == PktSync) && dec_entry_valid) begin
+      rule_o             = RuleSyncWait;
+      status_o.final_rsp = 1'b0;
     end else if (hdr_i.op == PktSync) begin
       rule_o = RuleSync;
       data_o = DataW'(dec_sync);
@@ -114,7 +127,7 @@ module mpsn_node_record
     end else if (hdr_i.retry && !dec_record.valid) begin
       rule_o        = RuleNoRecord;
       status_o.code = NodeNoRecord;
-    end else if (hdr_i.retry && (dec_record.seq == hdr_i.seq) && dec_record.done) begin
+    end else if (hdr_i.retry && dec_match) begin
       rule_o               = RuleReplay;
       status_o.code        = dec_record.rsp.code;
       status_o.side_effect = dec_record.rsp.side_effect;
@@ -173,6 +186,7 @@ module mpsn_node_record
   bridge_rsp_t                 rsp_hold_q;
   logic                        bridge_busy;
   logic                        commit_any;
+  logic                        held;
   logic                        complete;
   logic         [NumHosts-1:0] oldest;
   logic                        issue;
@@ -182,9 +196,11 @@ module mpsn_node_record
   assign bridge_busy = req_valid_q || inflight_q || rsp_pend_q;
   assign commit_any  = commit_request_i || commit_bcast_i;
 
-  // Completions wait one cycle behind a commit, so a commit always sees the
-  // queue and records without a concurrent completion.
-  assign complete    = rsp_pend_q && !commit_any;
+  // A completion waits while a commit is made, and while a request of the
+  // same host sits between its decision and its commit. The record and queue
+  // entry that the decision read then stay as they were until the commit.
+  assign held        = hold_valid_i && (hold_host_i == serve_host_q);
+  assign complete    = rsp_pend_q && !commit_any && !held;
 
   always_comb begin
     for (int i = 0; i < NumHosts; i++) begin
@@ -211,7 +227,7 @@ module mpsn_node_record
   assign issue = !bridge_busy && (oldest != '0);
 
   logic unused_fields;
-  assign unused_fields = ^{hdr_i.kind, hdr_i.node, hdr_i.tag, hdr_i.addr[RegW-2:0], issue_entry.valid};
+  assign unused_fields = ^{hdr_i.kind, hdr_i.node, hdr_i.tag, issue_entry.valid};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,6 +290,7 @@ module mpsn_node_record
   hdr_t          serve_hdr;
   logic          serve_bcast_valid;
   seq_t          serve_bcast_seq;
+  logic          serve_record_match;
   node_code_e    cas_code;
   insert_slot_t  ack_slot;
 
@@ -289,6 +306,7 @@ module mpsn_node_record
     serve_hdr           = '0;
     serve_bcast_valid   = 1'b0;
     serve_bcast_seq     = '0;
+    serve_record_match  = 1'b0;
     for (int h = 0; h < NumHosts; h++) begin
       if (commit_host == host_t'(h)) begin
         commit_record_valid = record_q[h].valid;
@@ -296,10 +314,11 @@ module mpsn_node_record
         commit_entry_valid  = queue_q[h].valid;
       end
       if (serve_host_q == host_t'(h)) begin
-        serve_bcast       = queue_q[h].bcast;
-        serve_hdr         = queue_q[h].hdr;
-        serve_bcast_valid = bcast_q[h].valid;
-        serve_bcast_seq   = bcast_q[h].seq;
+        serve_bcast        = queue_q[h].bcast;
+        serve_hdr          = queue_q[h].hdr;
+        serve_bcast_valid  = bcast_q[h].valid;
+        serve_bcast_seq    = bcast_q[h].seq;
+        serve_record_match = record_q[h].valid && (record_q[h].seq == queue_q[h].hdr.seq);
       end
     end
   end
@@ -326,6 +345,18 @@ module mpsn_node_record
     load_valid_o     = 1'b0;
     load_host_o      = commit_host;
     load_slot_o      = ack_slot;
+    flush_valid_o    = 1'b0;
+    flush_host_o     = commit_host;
+
+    // Record takes the request
+    if (commit_request_i && commit_host_ok &&
+        (commit_i.rule inside {RuleWait, RuleReplay, RuleLocal, RuleLocalCas, RuleBusy,
+                               RuleInstReset, RuleStalled, RuleQueue})) begin
+      record_d[commit_host].valid = 1'b1;
+      record_d[commit_host].seq   = commit_i.hdr.seq;
+      record_d[commit_host].op    = commit_i.hdr.op;
+      record_d[commit_host].addr  = commit_i.hdr.addr;
+    end
 
     // Unicast request to this node
     if (commit_request_i && commit_host_ok) begin
@@ -339,14 +370,10 @@ module mpsn_node_record
           bcast_d[commit_host].valid   = 1'b1;
           bcast_d[commit_host].seq     = commit_i.hdr.addr[SeqW-1:0];
           bcast_d[commit_host].applied = 1'b0;
+          flush_valid_o                = 1'b1;
         end
-        RuleWait: begin
-          record_d[commit_host].valid = 1'b1;
-          record_d[commit_host].seq   = commit_i.hdr.seq;
-        end
-        RuleReplay, RuleLocal: begin
-          record_d[commit_host].valid           = 1'b1;
-          record_d[commit_host].seq             = commit_i.hdr.seq;
+        // Final answers in place, refusals included
+        RuleReplay, RuleLocal, RuleBusy, RuleInstReset, RuleStalled: begin
           record_d[commit_host].done            = 1'b1;
           record_d[commit_host].rsp.code        = commit_i.status.code;
           record_d[commit_host].rsp.side_effect = commit_i.status.side_effect;
@@ -357,8 +384,6 @@ module mpsn_node_record
           end
         end
         RuleLocalCas: begin
-          record_d[commit_host].valid           = 1'b1;
-          record_d[commit_host].seq             = commit_i.hdr.seq;
           record_d[commit_host].done            = 1'b1;
           record_d[commit_host].rsp.code        = cas_code;
           record_d[commit_host].rsp.side_effect = 1'b0;
@@ -370,22 +395,16 @@ module mpsn_node_record
           load_slot_o.data                      = commit_i.local_value;
         end
         RuleQueue: begin
-          record_d[commit_host].valid = 1'b1;
-          record_d[commit_host].seq   = commit_i.hdr.seq;
-          record_d[commit_host].done  = 1'b0;
-          queue_d[commit_host].valid  = 1'b1;
-          queue_d[commit_host].bcast  = 1'b0;
-          queue_d[commit_host].hdr    = commit_i.hdr;
-          queue_d[commit_host].word0  = commit_i.word0;
-          queue_d[commit_host].word1  = commit_i.word1;
+          record_d[commit_host].done = 1'b0;
+          queue_d[commit_host].valid = 1'b1;
+          queue_d[commit_host].bcast = 1'b0;
+          queue_d[commit_host].hdr   = commit_i.hdr;
+          queue_d[commit_host].word0 = commit_i.word0;
+          queue_d[commit_host].word1 = commit_i.word1;
         end
-        // A refused retry keeps the record invalid until a sync op
-        RuleNoRecord: ;
-        RuleBusy, RuleInstReset, RuleStalled: begin
-          record_d[commit_host].valid = 1'b1;
-          record_d[commit_host].seq   = commit_i.hdr.seq;
-          record_d[commit_host].done  = 1'b0;
-        end
+        // A retry of the queued request keeps the done flag. A refused retry
+        // leaves the record invalid until a sync op, and a waiting sync op
+        // changes nothing.
         default: ;
       endcase
     end
@@ -447,14 +466,16 @@ module mpsn_node_record
           bcast_d[serve_host_q].applied = 1'b1;
         end
       end else begin
-        load_slot_o.status.side_effect         = rsp_hold_q.side_effect;
-        load_slot_o.data                       = rsp_hold_q.data;
-        record_d[serve_host_q].valid           = 1'b1;
-        record_d[serve_host_q].seq             = serve_hdr.seq;
-        record_d[serve_host_q].done            = 1'b1;
-        record_d[serve_host_q].rsp.code        = rsp_hold_q.code;
-        record_d[serve_host_q].rsp.side_effect = rsp_hold_q.side_effect;
-        record_d[serve_host_q].rsp.data        = rsp_hold_q.data;
+        load_slot_o.status.side_effect = rsp_hold_q.side_effect;
+        load_slot_o.data               = rsp_hold_q.data;
+
+        // A record that has moved on to a later request is left alone
+        if (serve_record_match) begin
+          record_d[serve_host_q].done            = 1'b1;
+          record_d[serve_host_q].rsp.code        = rsp_hold_q.code;
+          record_d[serve_host_q].rsp.side_effect = rsp_hold_q.side_effect;
+          record_d[serve_host_q].rsp.data        = rsp_hold_q.data;
+        end
       end
     end
   end
@@ -516,5 +537,56 @@ module mpsn_node_record
                clk_i, rst_ni)
   `MPSN_ASSERT(LoadHostInRange, load_valid_o |-> load_host_o < host_t'(NumHosts), clk_i, rst_ni)
   `MPSN_ASSERT(ServeHostInRange, serve_host_q < host_t'(NumHosts), clk_i, rst_ni)
+
+  // Replay and record rules
+`ifndef SYNTHESIS
+  logic commit_unicast;
+  logic replay_commit;
+  logic full_match;
+  logic wait_commit;
+  logic wait_match;
+  logic refusal_commit;
+  logic refusal_cached;
+  logic sync_wait_commit;
+  logic state_kept;
+  logic foreign_completion;
+
+  assign commit_unicast = commit_request_i && commit_host_ok;
+  assign replay_commit = commit_unicast && (commit_i.rule == RuleReplay);
+  assign full_match = commit_i.hdr.retry && record_q[commit_host].valid &&
+                      record_q[commit_host].done &&
+                      (record_q[commit_host].seq == commit_i.hdr.seq) &&
+                      (record_q[commit_host].op == commit_i.hdr.op) &&
+                      (record_q[commit_host].addr == commit_i.hdr.addr);
+  assign wait_commit = commit_unicast && (commit_i.rule == RuleWait);
+  assign wait_match = queue_q[commit_host].valid && !queue_q[commit_host].bcast &&
+                      (queue_q[commit_host].hdr.seq == commit_i.hdr.seq);
+  assign refusal_commit = commit_unicast &&
+                          (commit_i.rule inside {RuleBusy, RuleInstReset, RuleStalled});
+  assign refusal_cached = commit_i.status.final_rsp && record_d[commit_host].done &&
+                          (record_d[commit_host].rsp.code == commit_i.status.code);
+  assign sync_wait_commit = commit_unicast && (commit_i.rule == RuleSyncWait);
+  assign state_kept = (record_d == record_q) && (queue_d == queue_q) && (bcast_d == bcast_q);
+  assign foreign_completion = complete && !serve_bcast &&
+                              !(record_q[serve_host_q].valid &&
+                                (record_q[serve_host_q].seq == serve_hdr.seq));
+`endif
+
+  `MPSN_ASSERT(ReplayOnFullMatch, replay_commit |-> full_match, clk_i, rst_ni)
+  `MPSN_ASSERT(WaitStillQueued, wait_commit |-> wait_match, clk_i, rst_ni)
+  `MPSN_ASSERT(RefusalCached, refusal_commit |-> refusal_cached, clk_i, rst_ni)
+  `MPSN_ASSERT(QueuedNotDone,
+               commit_unicast && (commit_i.rule == RuleQueue) |-> !record_d[commit_host].done,
+               clk_i, rst_ni)
+  `MPSN_ASSERT(NoRecordStaysInvalid,
+               commit_unicast && (commit_i.rule == RuleNoRecord) |-> !record_d[commit_host].valid,
+               clk_i, rst_ni)
+  `MPSN_ASSERT(SyncOnFreeEntry,
+               commit_unicast && (commit_i.rule == RuleSync) |-> !queue_q[commit_host].valid,
+               clk_i, rst_ni)
+  `MPSN_ASSERT(SyncWaitChangesNothing,
+               sync_wait_commit |-> state_kept && !load_valid_o && !flush_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(CompletionOwnRecordOnly, foreign_completion |-> (record_d == record_q), clk_i,
+               rst_ni)
 
 endmodule

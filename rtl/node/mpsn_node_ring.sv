@@ -300,6 +300,12 @@ module mpsn_node_ring
   logic         load_valid;
   host_t        load_host;
   insert_slot_t load_slot;
+  logic         flush_valid;
+  host_t        flush_host;
+  logic         hold_valid;
+
+  // From the decision at the HEC to the commit
+  assign hold_valid = (at_hec && convert_q) || rewrite_q;
 
   mpsn_node_record u_record (
       .clk_i           (clk_i),
@@ -314,6 +320,8 @@ module mpsn_node_ring
       .rule_o          (decide_rule),
       .status_o        (decide_status),
       .data_o          (decide_data),
+      .hold_valid_i    (hold_valid),
+      .hold_host_i     (hdr.host),
       .commit_request_i(commit_request_q),
       .commit_bcast_i  (commit_bcast_q),
       .commit_i        (commit_q),
@@ -329,6 +337,8 @@ module mpsn_node_ring
       .load_valid_o    (load_valid),
       .load_host_o     (load_host),
       .load_slot_o     (load_slot),
+      .flush_valid_o   (flush_valid),
+      .flush_host_o    (flush_host),
       .records_o       (records_o),
       .bcast_records_o (bcast_records_o),
       .busy_o          (busy_o)
@@ -349,6 +359,8 @@ module mpsn_node_ring
       .load_valid_i  (load_valid),
       .load_host_i   (load_host),
       .load_slot_i   (load_slot),
+      .flush_valid_i (flush_valid),
+      .flush_host_i  (flush_host),
       .insert_limit_i(insert_limit_i),
       .insert_drops_o(insert_drops_o)
   );

@@ -38,11 +38,13 @@ module mpsn_node_tb;
   localparam int RuleStall = 8;
   localparam int RuleQueue = 9;
   localparam int RuleAny   = 10;
+  localparam int RuleSyncWait = 11;
 
   // Effects of an alternative, applied when the scoreboard matches it
-  localparam int EffNone    = 0;
-  localparam int EffConfirm = 1;
-  localparam int EffCancel  = 2;
+  localparam int EffNone   = 0;
+  localparam int EffCancel = 1;
+  localparam int EffRefuse = 2;
+  localparam int EffSync   = 3;
 
   // ===========================================================================
   // Clocks, resets and the node
@@ -410,12 +412,15 @@ module mpsn_node_tb;
   typedef struct packed {
     logic       valid;
     seq_t       seq;
+    logic [1:0] op;
+    reg_addr_t  addr;
     logic       done;
     logic [3:0] code;
     logic       effect;
     word_t      data;
     logic       busy;
     seq_t       busy_seq;
+    logic       occupied;
   } host_view_t;
 
   typedef struct {
@@ -466,11 +471,19 @@ module mpsn_node_tb;
   int inst_reset_edges[$];
   int inst_stop_edges [$];
 
-  // Expected insertions, one a host, and replaced ones that may still appear
+  // Expected insertions, one a host, and replaced or dropped ones that may
+  // still appear up to their output cycle
+  typedef struct {
+    pkt_bytes_t packet;
+    int         latest;
+  } optional_t;
+
+  localparam int NoLimit = 32'h7FFF_FFFF;
+
   pkt_bytes_t exp_insert      [NumHosts];
   bit         exp_insert_valid[NumHosts];
   int         exp_insert_time [NumHosts];
-  pkt_bytes_t optional_inserts[$];
+  optional_t  optional_inserts[$];
 
   int uncertain_count;
   bit orphan_access;
@@ -674,6 +687,9 @@ module mpsn_node_tb;
     if (header.host == 2'd3) begin
       d.rule  = RuleHost3;
       d.plain = rsp(1'b1, NodeBusy, 1'b0, 1'b0, '0);
+    end else if ((header.op == PktSync) && v.occupied) begin
+      d.rule  = RuleSyncWait;
+      d.plain = rsp(1'b0, NodeOk, 1'b0, 1'b0, '0);
     end else if (header.op == PktSync) begin
       d.rule  = RuleSync;
       d.plain = v.valid ? rsp(1'b1, NodeOk, 1'b0, 1'b0, {23'h0, 1'b1, v.done, v.seq}) :
@@ -684,7 +700,8 @@ module mpsn_node_tb;
     end else if (header.retry && !v.valid) begin
       d.rule  = RuleNoRec;
       d.plain = rsp(1'b1, NodeNoRecord, 1'b0, 1'b0, '0);
-    end else if (header.retry && (v.seq == header.seq) && v.done) begin
+    end else if (header.retry && (v.seq == header.seq) && (v.op == header.op) &&
+                 (v.addr == header.addr) && v.done) begin
       d.rule  = RuleCache;
       d.plain = rsp(1'b1, v.code, v.effect, 1'b1, v.data);
     end else if (header.addr[15]) begin
@@ -721,7 +738,7 @@ module mpsn_node_tb;
           d.mask  = '0;
         end
       endcase
-    end else if (v.busy) begin
+    end else if (v.occupied) begin
       d.rule  = RuleBusy;
       d.plain = rsp(1'b1, NodeBusy, 1'b0, 1'b0, '0);
     end else if (reset == 1) begin
@@ -750,10 +767,18 @@ module mpsn_node_tb;
     return m_host[h];
   endfunction
 
-  task automatic set_record(int h, seq_t seq, bit done);
+  task automatic set_record(int h, hdr_t header, bit done);
     m_host[h].valid = 1'b1;
-    m_host[h].seq   = seq;
+    m_host[h].seq   = header.seq;
+    m_host[h].op    = header.op;
+    m_host[h].addr  = header.addr;
     m_host[h].done  = done;
+  endtask
+
+  // A refusal in place is cached as the done answer of its request
+  task automatic refuse(int h, hdr_t header, logic [3:0] code);
+    set_record(h, header, 1'b1);
+    cache_response(h, code, 1'b0, '0);
   endtask
 
   task automatic cache_response(int h, logic [3:0] code, bit effect, word_t data);
@@ -765,7 +790,7 @@ module mpsn_node_tb;
 
   task automatic set_insert(int h, pkt_bytes_t packet, int t);
     if (exp_insert_valid[h]) begin
-      optional_inserts.push_back(exp_insert[h]);
+      optional_inserts.push_back('{exp_insert[h], NoLimit});
     end
     exp_insert[h]       = packet;
     exp_insert_valid[h] = 1'b1;
@@ -798,22 +823,19 @@ module mpsn_node_tb;
     end
     m_entry[h] = e;
     m_order.push_back(h);
+    m_host[h].occupied = 1'b1;
     if (!bcast) begin
       m_host[h].busy     = 1'b1;
       m_host[h].busy_seq = seq;
     end
   endtask
 
-  // Completion of the entry of host h with its final answer
-  task automatic complete(int h, logic [3:0] code, bit effect, word_t data, int t,
-                          bit expect_insert);
-    entry_t e;
-    int     position;
-    e                = m_entry[h];
-    m_host_before[h] = m_host[h];
-    m_done_time[h]   = t;
-    m_entry[h].valid = 1'b0;
-    position         = -1;
+  // Removes an entry from the service order, the next one handed over at t
+  task automatic unqueue(int h, int t);
+    int position;
+    m_entry[h].valid   = 1'b0;
+    m_host[h].occupied = 1'b0;
+    position           = -1;
     foreach (m_order[i]) begin
       if (m_order[i] == h) begin
         position = i;
@@ -825,6 +847,35 @@ module mpsn_node_tb;
     if ((position == 0) && (m_order.size() != 0)) begin
       m_entry[m_order[0]].handover = t;
     end
+  endtask
+
+  // A sync op answered FINAL drops the host's response still waiting for
+  // insertion. One inserted at the sync op's own boundary is already out.
+  task automatic sync_effects(int h, hdr_t header, int c0);
+    if (!m_host[h].valid) begin
+      set_record(h, header, 1'b0);
+    end
+    m_bcast[h] = '{valid: 1'b1, seq: header.addr[6:0], applied: 1'b0};
+    if (exp_insert_valid[h]) begin
+      optional_inserts.push_back('{exp_insert[h], c0 + Latency});
+      exp_insert_valid[h] = 1'b0;
+    end
+    foreach (optional_inserts[i]) begin
+      if ((int'(hdr_of(optional_inserts[i].packet).host) == h) &&
+          (optional_inserts[i].latest > c0 + Latency)) begin
+        optional_inserts[i].latest = c0 + Latency;
+      end
+    end
+  endtask
+
+  // Completion of the entry of host h with its final answer
+  task automatic complete(int h, logic [3:0] code, bit effect, word_t data, int t,
+                          bit expect_insert);
+    entry_t e;
+    e                = m_entry[h];
+    m_host_before[h] = m_host[h];
+    m_done_time[h]   = t;
+    unqueue(h, t);
     if (t > e.handover + bridge_timeout_cycles() - StallWindow) begin
       m_stall_end = t;
     end
@@ -837,13 +888,9 @@ module mpsn_node_tb;
       end
     end else begin
       m_host[h].busy = 1'b0;
-      if (m_host[h].seq != e.seq) begin
-        // The record moved on by BUSY, INST_RESET or STALLED answers; which
-        // sequence number the completion then marks done is left open
-        m_uncertain[h] = 1'b1;
+      if (m_host[h].valid && (m_host[h].seq == e.seq)) begin
+        cache_response(h, code, effect, (e.op == PktWrite) ? 32'h0 : data);
       end
-      set_record(h, e.seq, 1'b1);
-      cache_response(h, code, effect, (e.op == PktWrite) ? 32'h0 : data);
       if (expect_insert) begin
         set_insert(h, build(e.rsp_hdr, rsp(1'b1, code, effect, 1'b0,
                                            (e.op == PktWrite) ? 32'h0 : data)), t);
@@ -1100,6 +1147,10 @@ module mpsn_node_tb;
     decision_t  dec   [$];
     decision_t  d;
     bit         seen;
+    bit         quiet;
+    bit         refusal;
+    bit         syncing;
+    int         queues;
     header = hdr_of(it.raw);
     plain  = plain_of(it.raw);
     crc_ok = crc_good(it.raw);
@@ -1118,17 +1169,20 @@ module mpsn_node_tb;
 
     // An entry ended by an instrument reset or a stopped clock leaves no
     // trace at the instrument port, so the model cannot tell when it ended
-    if (m_entry[h].valid && !m_entry[h].bcast && !m_entry[h].acked &&
-        (m_entry[h].reset_hit || m_entry[h].stop_hit)) begin
+    if (m_entry[h].valid && !m_entry[h].acked &&
+        (m_entry[h].reset_hit || (m_entry[h].stop_hit && !m_entry[h].raised))) begin
       ambiguous      = 1'b1;
       prior          = now_view;
-      prior.busy     = 1'b0;
-      prior.valid    = 1'b1;
-      prior.seq      = m_entry[h].seq;
-      prior.done     = 1'b1;
-      prior.code     = m_entry[h].reset_hit ? NodeInstReset : NodeBridgeTmo;
-      prior.effect   = 1'b0;
-      prior.data     = '0;
+      prior.occupied = 1'b0;
+      if (!m_entry[h].bcast) begin
+        prior.busy = 1'b0;
+        if (now_view.valid && (now_view.seq == m_entry[h].seq)) begin
+          prior.done   = 1'b1;
+          prior.code   = m_entry[h].reset_hit ? NodeInstReset : NodeBridgeTmo;
+          prior.effect = 1'b0;
+          prior.data   = '0;
+        end
+      end
     end
     reset    = inst_reset_at(t);
     stall    = stalled_at(t);
@@ -1160,7 +1214,26 @@ module mpsn_node_tb;
       dec.push_back(d);
     end
 
-    // Two answers that change nothing, or an answer and a queued access
+    // Alternatives that timing leaves open, grouped by what they change
+    quiet   = 1'b1;
+    refusal = 1'b1;
+    syncing = 1'b1;
+    queues  = 0;
+    foreach (dec[i]) begin
+      if (!(dec[i].rule inside {RuleQueued, RuleCache})) begin
+        quiet = 1'b0;
+      end
+      if (!(dec[i].rule inside {RuleQueue, RuleBusy, RuleReset, RuleStall})) begin
+        refusal = 1'b0;
+      end
+      if (!(dec[i].rule inside {RuleSync, RuleSyncWait})) begin
+        syncing = 1'b0;
+      end
+      if (dec[i].rule == RuleQueue) begin
+        queues++;
+      end
+    end
+
     if (dec.size() == 1) begin
       it.n_alt         = 1;
       it.alt_plain[0]  = dec[0].plain;
@@ -1173,26 +1246,27 @@ module mpsn_node_tb;
       if (crc_ok) begin
         apply_rule(dec[0].rule, h, header, plain, t, 1'b0);
       end
-    end else if ((dec.size() == 2) &&
-                 ((dec[0].rule == RuleQueued) || (dec[0].rule == RuleCache)) &&
-                 ((dec[1].rule == RuleQueued) || (dec[1].rule == RuleCache))) begin
-      it.n_alt = 2;
-      for (int i = 0; i < 2; i++) begin
+    end else if ((dec.size() <= 3) &&
+                 (quiet || syncing || (refusal && ((queues == 0) || ((queues == 1) && !m_entry[h].valid))))) begin
+      it.n_alt = dec.size();
+      for (int i = 0; i < dec.size(); i++) begin
         it.alt_plain[i]  = dec[i].plain;
         it.alt_mask[i]   = dec[i].mask;
         it.alt_effect[i] = EffNone;
+        if (!crc_ok) begin
+          continue;
+        end
+        if (syncing && (dec[i].rule == RuleSync)) begin
+          it.alt_effect[i] = EffSync;
+        end else if (refusal && (dec[i].rule != RuleQueue)) begin
+          it.alt_effect[i] = (queues != 0) ? EffCancel : EffRefuse;
+        end
       end
-    end else if ((dec.size() == 2) &&
-                 ((dec[0].rule == RuleQueue) || (dec[1].rule == RuleQueue)) &&
-                 ((dec[0].rule inside {RuleReset, RuleStall}) ||
-                  (dec[1].rule inside {RuleReset, RuleStall}))) begin
-      it.n_alt = 2;
-      for (int i = 0; i < 2; i++) begin
-        it.alt_plain[i]  = dec[i].plain;
-        it.alt_mask[i]   = dec[i].mask;
-        it.alt_effect[i] = (dec[i].rule == RuleQueue) ? EffConfirm : EffCancel;
-      end
-      if (crc_ok) begin
+
+      // A possible queueing is applied at once and cancelled by a refusal
+      if (crc_ok && quiet) begin
+        apply_rule(RuleQueued, h, header, plain, t, 1'b0);
+      end else if (crc_ok && refusal && (queues != 0)) begin
         apply_rule(RuleQueue, h, header, plain, t, 1'b1);
       end
     end else begin
@@ -1216,15 +1290,15 @@ module mpsn_node_tb;
     word0 = plain[63:32];
     word1 = plain[31:0];
     case (rule)
-      RuleSync: begin
-        if (!m_host[h].valid) begin
-          set_record(h, header.seq, 1'b0);
-        end
-        m_bcast[h] = '{valid: 1'b1, seq: header.addr[6:0], applied: 1'b0};
+      RuleSync: sync_effects(h, header, t - 5);
+      RuleQueued, RuleCache: begin
+        m_host[h].valid = 1'b1;
+        m_host[h].seq   = header.seq;
+        m_host[h].op    = header.op;
+        m_host[h].addr  = header.addr;
       end
-      RuleCache: set_record(h, header.seq, 1'b1);
       RuleLocal: begin
-        set_record(h, header.seq, 1'b0);
+        set_record(h, header, 1'b0);
         case (local_kind(header.addr))
           1: begin
             if (header.op == PktRead) begin
@@ -1262,9 +1336,11 @@ module mpsn_node_tb;
           default: cache_response(h, NodeBadReg, 1'b0, '0);
         endcase
       end
-      RuleBusy, RuleReset, RuleStall: set_record(h, header.seq, 1'b0);
+      RuleBusy:  refuse(h, header, NodeBusy);
+      RuleReset: refuse(h, header, NodeInstReset);
+      RuleStall: refuse(h, header, NodeStalled);
       RuleQueue: begin
-        set_record(h, header.seq, 1'b0);
+        set_record(h, header, 1'b0);
         enqueue(h, as_response(header), 1'b0, header.op, header.addr, word0, word1, header.seq,
                 maybe, t + 10);
       end
@@ -1328,10 +1404,12 @@ module mpsn_node_tb;
     if ((header.kind == KindRequest) && (header.node == NodeId)) begin
       it.converted = 1'b1;
       if (it.hec_ok) begin
+        decide(it);
+
+        // Known at byte 15, after a read of CRC_ERRORS has sent its data
         if (!crc_good(cur_raw)) begin
           m_crc_errors++;
         end
-        decide(it);
 
         // An own PENDING answer is taken as a PENDING response that reaches
         // the buffer, so it drains the buffer like one from upstream
@@ -1468,11 +1546,24 @@ module mpsn_node_tb;
       return;
     end
     foreach (optional_inserts[i]) begin
-      if (optional_inserts[i] == p) begin
+      if ((optional_inserts[i].packet == p) && (c <= optional_inserts[i].latest)) begin
         optional_inserts.delete(i);
         taken = 1'b1;
         return;
       end
+    end
+
+    // An access acknowledged just before an instrument reset can still end
+    // with INST_RESET, because that reset clears the register it wrote
+    if (exp_insert_valid[h] && (hdr_of(exp_insert[h]) == header) &&
+        (p == build(header, rsp(1'b1, NodeInstReset, 1'b0, 1'b0, '0))) &&
+        reset_asserted_within(exp_insert_time[h], ResetWindow)) begin
+      exp_insert_valid[h] = 1'b0;
+      if (m_host[h].valid && (m_host[h].seq == header.seq)) begin
+        cache_response(h, NodeInstReset, 1'b0, '0);
+      end
+      taken = 1'b1;
+      return;
     end
 
     // An outcome that left no trace at the instrument port
@@ -1493,6 +1584,15 @@ module mpsn_node_tb;
     end
   endtask
 
+  function automatic bit reset_asserted_within(int t, int window);
+    for (int k = 1; k < inst_reset_edges.size(); k += 2) begin
+      if ((inst_reset_edges[k] >= t) && (inst_reset_edges[k] <= t + window)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit inst_reset_after(int t);
     foreach (inst_reset_edges[i]) begin
       if (inst_reset_edges[i] >= t) begin
@@ -1502,16 +1602,32 @@ module mpsn_node_tb;
     return 1'b0;
   endfunction
 
-  task automatic apply_effect(item_t it, int effect);
-    if (it.host < 0 || it.host > 2) begin
+  // The effect of the alternative the node was seen to take
+  task automatic apply_effect(item_t it, int effect, plain_t plain);
+    hdr_t header;
+    int   h;
+    h      = it.host;
+    header = hdr_of(it.raw);
+    if ((h < 0) || (h > 2)) begin
       return;
     end
-    if (effect == EffCancel) begin
-      if (m_entry[it.host].valid && m_entry[it.host].maybe) begin
-        complete(it.host, NodeInstReset, 1'b0, '0, it.c0, 1'b0);
-        m_host[it.host].done = 1'b0;
+    case (effect)
+      EffCancel: begin
+        if (m_entry[h].valid && !m_entry[h].bcast && (m_entry[h].seq == header.seq)) begin
+          check(m_entry[h].maybe, $sformatf(
+                "host %0d seq %0d answered code %0d in place, yet its access was raised", h,
+                header.seq, plain[62:59]));
+          unqueue(h, cycle);
+          m_host[h].busy = 1'b0;
+          if (m_host[h].valid && (m_host[h].seq == header.seq)) begin
+            refuse(h, header, plain[62:59]);
+          end
+        end
       end
-    end
+      EffRefuse: refuse(h, header, plain[62:59]);
+      EffSync: sync_effects(h, header, it.c0);
+      default: ;
+    endcase
   endtask
 
   task automatic scoreboard();
@@ -1521,6 +1637,7 @@ module mpsn_node_tb;
     bit         matched;
     bit         taken;
     int         effect;
+    plain_t     chosen;
     forever begin
       if (items.size() == 0) begin
         break;
@@ -1562,6 +1679,7 @@ module mpsn_node_tb;
 
       matched = 1'b0;
       effect  = EffNone;
+      chosen  = '0;
       if (!it.converted) begin
         matched = (p == it.raw);
       end else if (!it.hec_ok) begin
@@ -1573,6 +1691,7 @@ module mpsn_node_tb;
           if (!matched && conv_matches(p, it.raw, it.alt_plain[i], it.alt_mask[i])) begin
             matched = 1'b1;
             effect  = it.alt_effect[i];
+            chosen  = it.alt_plain[i];
           end
         end
       end
@@ -1593,7 +1712,7 @@ module mpsn_node_tb;
         if (verbose) begin
           $display("SB      cycle %0d: pass %032h (in %0d, buffered %0d)", oc, p, it.c0, occupancy);
         end
-        apply_effect(it, effect);
+        apply_effect(it, effect, chosen);
         for (int i = 0; i < 16; i++) begin
           void'(out_q.pop_front());
         end
@@ -1826,18 +1945,29 @@ module mpsn_node_tb;
     expect_answer(what, header, mark, 1'b1, code, 1'b0, data, check_data, o);
   endtask
 
+  // A sync op answered PENDING is sent again, as the controller does
   task automatic sync_host(int host, seq_t seq, seq_t bseq, output word_t record);
     hdr_t header;
     obs_t o;
     bit   found;
+    bit   final_seen;
     int   mark;
-    header = req_hdr(host, PktSync, {9'h0, bseq}, 1'b0, seq);
-    mark   = observed.size();
-    send(build(header, '0));
-    wait_answer(header, mark, 1'b1, AnswerWait, o, found);
-    check(found, $sformatf("sync op of host %0d not answered", host));
+    header     = req_hdr(host, PktSync, {9'h0, bseq}, 1'b0, seq);
+    final_seen = 1'b0;
+    record     = '0;
+    for (int attempt = 0; (attempt < 20) && !final_seen; attempt++) begin
+      if (attempt != 0) begin
+        header.retry = 1'b1;
+        wait_cycles(200);
+      end
+      mark = observed.size();
+      send(build(header, '0));
+      wait_answer(header, mark, 1'b0, AnswerWait, o, found);
+      final_seen = found && o.crc_ok && o.plain[63];
+    end
+    check(final_seen, $sformatf("sync op of host %0d not answered FINAL", host));
     record = o.plain[47:16];
-    next_seq[host] = (found && o.plain[24]) ? o.plain[22:16] + 7'd1 : seq + 7'd1;
+    next_seq[host] = (final_seen && o.plain[24]) ? o.plain[22:16] + 7'd1 : seq + 7'd1;
   endtask
 
   task automatic local_read(int host, reg_addr_t addr, output word_t value);
@@ -1916,6 +2046,18 @@ module mpsn_node_tb;
     send(build(header, {word0, word1}));
   endtask
 
+  // A write acknowledged shortly before the instrument reset was asserted
+  function automatic bit caught_by_reset(int addr, word_t data);
+    foreach (write_log[i]) begin
+      if ((write_log[i].addr == addr) && (write_log[i].data == data)) begin
+        if (reset_asserted_within(write_log[i].cycle, ResetWindow)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Writes answered OK are applied exactly once, others never
   task automatic check_writes();
     foreach (observed[i]) begin
@@ -1940,6 +2082,9 @@ module mpsn_node_tb;
       if (o.plain[62:59] == NodeOk) begin
         check(count == 1 || allow_twice(data), $sformatf(
               "write %04h data %08h answered OK and applied %0d times", o.header.addr, data, count));
+      end else if ((o.plain[62:59] == NodeInstReset) && (count == 1) &&
+                   caught_by_reset(int'(o.header.addr[InstRegW-1:0]), data)) begin
+        // Applied, then caught by the instrument reset that clears the register
       end else if (o.plain[62:59] != NodeCasMismatch) begin
         check(count == 0, $sformatf("write %04h data %08h answered code %0d and applied %0d times",
                                     o.header.addr, data, o.plain[62:59], count));
@@ -2046,6 +2191,11 @@ module mpsn_node_tb;
       "bridge":  test_bridge();
       "reset":   test_reset();
       "random":  test_random();
+      "m3":      test_m3();
+      "m5":      test_m5();
+      "m6":      test_m6();
+      "m7":      test_m7();
+      "inst_reset_sweep": test_inst_reset_sweep();
       default:   check(1'b0, {"unknown test ", test_name});
     endcase
 

@@ -192,7 +192,7 @@ task automatic test_records();
   inst_reset(1'b1);
   wait_cycles(200);
   local_read(2, 16'h8011, value);
-  check(value == {23'h0, 1'b1, 1'b0, first.seq}, $sformatf(
+  check(value == {23'h0, 1'b1, 1'b1, first.seq}, $sformatf(
         "RECORD[1] %08h after 128 requests answered INST_RESET", value));
   first.retry = 1'b1;
   mark = observed.size();
@@ -839,5 +839,450 @@ task automatic test_random();
   ack_max = 3;
   $display("NOTE    random: %0d instrument accesses, %0d writes logged", inst_accesses,
            write_log.size());
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Protocol model findings
+// ===========================================================================
+
+// Holds a write of the host on the instrument port, its clock stopped
+task automatic hold_write(string what, int host, reg_addr_t addr, word_t data, output hdr_t h);
+  obs_t o;
+  int   mark;
+  int   waited;
+  ack_min = 1000;
+  ack_max = 1000;
+  h = req_hdr(host, PktWrite, addr, 1'b0, next_seq[host]);
+  next_seq[host]++;
+  mark = observed.size();
+  send_logged(h, data, '0);
+  expect_answer({what, ": PENDING"}, h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  waited = 0;
+  while (!held_valid && (waited < 2000)) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(held_valid, {what, ": access never raised"});
+  @(negedge clk);
+  inst_clock(1'b0);
+endtask
+
+// The held access is acknowledged on the first edges after the restart
+task automatic restart_clock();
+  ack_min   = 0;
+  ack_max   = 2;
+  inst_wait = 1;
+  @(negedge clk);
+  inst_clock(1'b1);
+endtask
+
+// Sends an attempt and expects it queued and answered FINAL, not replayed
+task automatic expect_queued(string what, hdr_t h, word_t word0, word_t word1, logic [3:0] code,
+                             word_t data, bit check_data);
+  obs_t o;
+  bit   found;
+  int   mark;
+  mark = observed.size();
+  send_logged(h, word0, word1);
+  expect_answer({what, ": first answer"}, h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_answer(h, mark, 1'b1, AnswerWait, o, found);
+  check(found, {what, ": no FINAL"});
+  if (found) begin
+    check(o.plain[62:59] == code, $sformatf("%s: code %0d, expected %0d", what, o.plain[62:59],
+                                            code));
+    check(!o.plain[57], {what, ": answered from the cache"});
+    if (check_data) begin
+      check(o.plain[47:16] == data, $sformatf("%s: data %08h, expected %08h", what,
+                                              o.plain[47:16], data));
+    end
+  end
+endtask
+
+task automatic expect_record(string what, int host, bit valid, bit done, seq_t seq);
+  word_t value;
+  local_read(2, 16'(16'h8010 + host), value);
+  check(value == {23'h0, valid, done, seq}, $sformatf("%s: RECORD[%0d] %08h, expected %08h", what,
+                                                      host, value, {23'h0, valid, done, seq}));
+endtask
+
+// Rule 4 replays only when sequence number, op and register all match
+task automatic test_m3();
+  hdr_t  h;
+  hdr_t  w;
+  obs_t  o;
+  word_t record;
+  word_t value;
+  int    mark;
+  int    accesses;
+  sync_host(0, 7'd10, 7'd0, record);
+
+  // Read done with seq s, then a write retry with s to that register
+  inst_regs['h710] = 32'h7100_0001;
+  access("read 0710", 0, PktRead, 16'h0710, '0, '0, NodeOk, 32'h7100_0001, 1'b1, h);
+  w       = h;
+  w.op    = PktWrite;
+  w.retry = 1'b1;
+  w.tag   = w.tag + 4'd1;
+  expect_queued("write retry on the number of a read", w, 32'h7100_0002, '0, NodeOk, '0, 1'b1);
+  wait_cycles(50);
+  check(writes_of('h710, 32'h7100_0002) == 1, "write retry on the number of a read: not applied once");
+  expect_record("write retry on the number of a read", 0, 1'b1, 1'b1, w.seq);
+
+  // Write done, then a retry with its number to another register
+  access("write 0711", 0, PktWrite, 16'h0711, 32'h7110_0001, '0, NodeOk, '0, 1'b1, h);
+  w       = h;
+  w.addr  = 16'h0712;
+  w.retry = 1'b1;
+  w.tag   = w.tag + 4'd1;
+  expect_queued("retry on the number of a write to another register", w, 32'h7120_0001, '0, NodeOk,
+                '0, 1'b1);
+  wait_cycles(50);
+  check(writes_of('h712, 32'h7120_0001) == 1, "retry to another register: not applied once");
+  check(writes_of('h711, 32'h7110_0001) == 1, "write 0711: not applied once");
+
+  // Write done, then a compare-and-write retry with its number
+  access("write 0713", 0, PktWrite, 16'h0713, 32'h7130_0001, '0, NodeOk, '0, 1'b1, h);
+  w       = h;
+  w.op    = PktCas;
+  w.retry = 1'b1;
+  w.tag   = w.tag + 4'd1;
+  expect_queued("compare-and-write retry on the number of a write", w, 32'h7130_0001,
+                32'h7130_0002, NodeOk, 32'h7130_0001, 1'b1);
+  wait_cycles(50);
+  check(inst_value('h713) == 32'h7130_0002, "compare-and-write retry: not applied");
+
+  // Node-local read done, then a write retry with its number
+  access("GROUP_MASK read", 0, PktRead, 16'h8001, '0, '0, NodeOk, 32'h0, 1'b1, h);
+  w       = h;
+  w.op    = PktWrite;
+  w.retry = 1'b1;
+  w.tag   = w.tag + 4'd1;
+  mark = observed.size();
+  send(build(w, {32'h0000_0100, 32'h0}));
+  expect_answer("GROUP_MASK write retry on the number of a read", w, mark, 1'b1, NodeOk, 1'b0, '0,
+                1'b1, o);
+  local_read(2, 16'h8001, value);
+  check(value == 32'h0000_0100, $sformatf("GROUP_MASK %08h after the write retry", value));
+  set_local(16'h8001, 32'h0);
+
+  // The same op and register is still replayed
+  access("write 0714", 0, PktWrite, 16'h0714, 32'h7140_0001, '0, NodeOk, '0, 1'b1, h);
+  accesses = inst_accesses;
+  h.retry  = 1'b1;
+  h.tag    = h.tag + 4'd1;
+  mark = observed.size();
+  send_logged(h, 32'h7140_0001, '0);
+  expect_answer("retry of the same request", h, mark, 1'b1, NodeOk, 1'b1, '0, 1'b1, o);
+  wait_cycles(100);
+  check(inst_accesses == accesses, "retry of the same request reached the instrument");
+  finish_checks(1'b1);
+endtask
+
+// An access that completes after the record moved on leaves it alone
+task automatic test_m5();
+  hdr_t  held;
+  hdr_t  h;
+  obs_t  o;
+  word_t record;
+  bit    found;
+  int    mark;
+  sync_host(0, 7'd30, 7'd0, record);
+  hold_write("M-5 held write", 0, 16'h0720, 32'h7200_0001, held);
+  wait_cycles(100);
+
+  // The next request of the host is refused and moves the record
+  access("write behind the held access", 0, PktWrite, 16'h0721, 32'h7210_0001, '0, NodeBusy, '0,
+         1'b1, h);
+  expect_record("after BUSY", 0, 1'b1, 1'b1, h.seq);
+
+  restart_clock();
+  wait_answer(held, 0, 1'b1, AnswerWait, o, found);
+  check(found, "held write: no FINAL after the clock restarted");
+  check(!found || (o.plain[62:59] == NodeOk), "held write: FINAL not OK");
+  wait_cycles(100);
+  check(writes_of('h720, 32'h7200_0001) == 1, "held write: not applied once");
+  expect_record("after the held access completed", 0, 1'b1, 1'b1, h.seq);
+
+  // The retry of the refused request gets its refusal back
+  h.retry = 1'b1;
+  h.tag   = h.tag + 4'd1;
+  mark = observed.size();
+  send_logged(h, 32'h7210_0001, '0);
+  expect_answer("retry of the request answered BUSY", h, mark, 1'b1, NodeBusy, 1'b1, '0, 1'b1, o);
+  wait_cycles(200);
+  check(writes_of('h721, 32'h7210_0001) == 0, "write answered BUSY applied");
+  ack_max = 3;
+  finish_checks(1'b1);
+endtask
+
+// A FINAL refusal is replayed to a retry of the same request
+task automatic test_m6();
+  hdr_t  held;
+  hdr_t  h;
+  hdr_t  slow;
+  obs_t  o;
+  word_t record;
+  word_t value;
+  bit    found;
+  int    mark;
+  sync_host(0, 7'd50, 7'd0, record);
+  sync_host(1, 7'd60, 7'd0, record);
+  set_local(16'h8003, 32'd64);
+
+  // STALLED, with the retry arriving after the bridge recovered
+  hold_write("M-6 held write", 1, 16'h0730, 32'h7300_0001, held);
+  wait_cycles(300);
+  access("write during a stall", 0, PktWrite, 16'h0731, 32'h7310_0001, '0, NodeStalled, '0, 1'b1,
+         h);
+  expect_record("after STALLED", 0, 1'b1, 1'b1, h.seq);
+  restart_clock();
+  wait_answer(held, 0, 1'b1, AnswerWait, o, found);
+  check(found && (o.plain[62:59] == NodeOk), "held write of host 1: no FINAL OK");
+  wait_cycles(200);
+  local_read(2, 16'h8008, value);
+  check(!value[4], $sformatf("NODE_STATUS %08h: bridge still stalled", value));
+  h.retry = 1'b1;
+  h.tag   = h.tag + 4'd1;
+  mark = observed.size();
+  send_logged(h, 32'h7310_0001, '0);
+  expect_answer("retry of the write answered STALLED", h, mark, 1'b1, NodeStalled, 1'b1, '0, 1'b1,
+                o);
+  wait_cycles(200);
+  check(writes_of('h731, 32'h7310_0001) == 0, "write answered STALLED applied");
+
+  // BUSY, retried while the other access runs and after it completed
+  ack_min = 150;
+  ack_max = 150;
+  slow = req_hdr(0, PktWrite, 16'h0732, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  mark = observed.size();
+  send_logged(slow, 32'h7320_0001, '0);
+  expect_answer("slow write", slow, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  access("write behind the slow write", 0, PktWrite, 16'h0733, 32'h7330_0001, '0, NodeBusy, '0,
+         1'b1, h);
+  h.retry = 1'b1;
+  h.tag   = h.tag + 4'd1;
+  mark = observed.size();
+  send_logged(h, 32'h7330_0001, '0);
+  expect_answer("retry of BUSY while the slow write runs", h, mark, 1'b1, NodeBusy, 1'b1, '0, 1'b1,
+                o);
+  wait_answer(slow, 0, 1'b1, AnswerWait, o, found);
+  check(found && (o.plain[62:59] == NodeOk), "slow write: no FINAL OK");
+  ack_min = 0;
+  ack_max = 3;
+  wait_cycles(100);
+  h.tag = h.tag + 4'd1;
+  mark = observed.size();
+  send_logged(h, 32'h7330_0001, '0);
+  expect_answer("retry of BUSY after the slow write", h, mark, 1'b1, NodeBusy, 1'b1, '0, 1'b1, o);
+  wait_cycles(200);
+  check(writes_of('h733, 32'h7330_0001) == 0, "write answered BUSY applied");
+  check(writes_of('h732, 32'h7320_0001) == 1, "slow write: not applied once");
+
+  // INST_RESET, retried after the instrument left reset
+  @(negedge clk);
+  inst_reset(1'b0);
+  wait_cycles(150);
+  access("write during an instrument reset", 0, PktWrite, 16'h0734, 32'h7340_0001, '0,
+         NodeInstReset, '0, 1'b1, h);
+  @(negedge clk);
+  inst_reset(1'b1);
+  wait_cycles(300);
+  h.retry = 1'b1;
+  h.tag   = h.tag + 4'd1;
+  mark = observed.size();
+  send_logged(h, 32'h7340_0001, '0);
+  expect_answer("retry of the write answered INST_RESET", h, mark, 1'b1, NodeInstReset, 1'b1, '0,
+                1'b1, o);
+  wait_cycles(200);
+  check(writes_of('h734, 32'h7340_0001) == 0, "write answered INST_RESET applied");
+  finish_checks(1'b1);
+endtask
+
+// Holds the insertion buffer occupied: requests to other nodes only, and a
+// node-local compare-and-write whose FINAL is inserted
+task automatic occupy_buffer(word_t expected, word_t value);
+  hdr_t h;
+  fill_mode       = 1;
+  fill_idle_every = 0;
+  wait_cycles(48);
+  access("GROUP_MASK compare-and-write", 1, PktCas, 16'h8001, expected, value, NodeOk, expected,
+         1'b1, h);
+  wait_cycles(32);
+endtask
+
+function automatic int finals_of(hdr_t header, int from);
+  int count;
+  count = 0;
+  for (int i = from; i < observed.size(); i++) begin
+    if (same_request(observed[i].header, header) && observed[i].plain[63]) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// A sync op waits for the host's entry and drops its waiting response
+task automatic test_m7();
+  hdr_t  held;
+  hdr_t  sync;
+  hdr_t  h;
+  hdr_t  ack;
+  obs_t  o;
+  word_t record;
+  word_t value;
+  bit    found;
+  int    mark;
+  seq_t  last;
+  sync_host(0, 7'd40, 7'd5, record);
+  sync_host(1, 7'd0, 7'd0, record);
+  sync_host(2, 7'd0, 7'd9, record);
+  set_local(16'h8004, 32'h0000_FFFF);
+
+  // Unicast write held on a stopped clock
+  hold_write("M-7 held write", 0, 16'h0740, 32'h7400_0001, held);
+  wait_cycles(100);
+  sync = req_hdr(0, PktSync, 16'd20, 1'b0, 7'd100);
+  mark = observed.size();
+  send(build(sync, '0));
+  expect_answer("sync op with the entry held", sync, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  sync.retry = 1'b1;
+  mark = observed.size();
+  send(build(sync, '0));
+  expect_answer("sync op retry with the entry held", sync, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+
+  // The access ends while its FINAL cannot be inserted
+  occupy_buffer(32'h0, 32'h0000_0004);
+  restart_clock();
+  wait_cycles(300);
+  check(writes_of('h740, 32'h7400_0001) == 1, "held write: not applied once");
+  check(finals_of(held, 0) == 0, "held write: FINAL inserted while the buffer was occupied");
+
+  sync.tag = sync.tag + 4'd1;
+  mark = observed.size();
+  send(build(sync, '0));
+  expect_answer("sync op after the access ended", sync, mark, 1'b1, NodeOk, 1'b0,
+                {23'h0, 1'b1, 1'b1, held.seq}, 1'b1, o);
+  fill_mode = 0;
+  wait_cycles(600);
+  check(finals_of(held, 0) == 0, "held write: stale FINAL inserted after the sync op");
+  local_read(2, 16'h8014, value);
+  check(value == 32'h0000_0114, $sformatf("BCAST_RECORD[0] %08h after the sync op", value));
+  next_seq[0] = held.seq + 7'd1;
+  access("write after the sync op", 0, PktWrite, 16'h0741, 32'h7410_0001, '0, NodeOk, '0, 1'b1, h);
+
+  // Broadcast write held on a stopped clock, then the sync op restarts its number
+  last     = next_seq[2] - 7'd1;
+  ack_min  = 1000;
+  ack_max  = 1000;
+  h        = make_hdr(KindBroadcast, 6'd2, 4'd5, 2'd2, PktWrite, 1'b0, 7'd10, 16'h0750);
+  ack      = h;
+  ack.kind = KindResponse;
+  ack.node = NodeId;
+  send_logged(h, 32'h7500_0001, '0);
+  mark = 0;
+  while (!held_valid && (mark < 2000)) begin
+    @(negedge clk);
+    mark++;
+  end
+  check(held_valid, "held broadcast: access never raised");
+  @(negedge clk);
+  inst_clock(1'b0);
+  wait_cycles(100);
+  sync = req_hdr(2, PktSync, 16'd10, 1'b0, 7'd70);
+  mark = observed.size();
+  send(build(sync, '0));
+  expect_answer("sync op with a broadcast held", sync, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+
+  occupy_buffer(32'h0000_0004, 32'h0000_0004);
+  restart_clock();
+  wait_cycles(300);
+  check(writes_of('h750, 32'h7500_0001) == 1, "held broadcast: not applied once");
+  check(finals_of(ack, 0) == 0, "held broadcast: acknowledged while the buffer was occupied");
+  sync.retry = 1'b1;
+  mark = observed.size();
+  send(build(sync, '0));
+  expect_answer("sync op after the broadcast ended", sync, mark, 1'b1, NodeOk, 1'b0,
+                {23'h0, 1'b1, 1'b1, last}, 1'b1, o);
+  fill_mode = 0;
+  wait_cycles(600);
+  check(finals_of(ack, 0) == 0, "held broadcast: stale acknowledgement after the sync op");
+  local_read(0, 16'h8016, value);
+  check(value == 32'h0000_010A, $sformatf("BCAST_RECORD[2] %08h after the sync op", value));
+
+  // A retry of broadcast 10 is a new write now
+  h.retry  = 1'b1;
+  h.tag    = 4'd6;
+  ack      = h;
+  ack.kind = KindResponse;
+  ack.node = NodeId;
+  mark = observed.size();
+  send_logged(h, 32'h7500_0002, '0);
+  expect_answer("broadcast 10 after the sync op", ack, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_cycles(100);
+  check(writes_of('h750, 32'h7500_0002) == 1, "broadcast 10 after the sync op: not applied once");
+  ack_max = 3;
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Instrument reset around a request's last byte
+// ===========================================================================
+
+task automatic test_inst_reset_sweep();
+  hdr_t  h;
+  obs_t  o;
+  obs_t  again;
+  word_t record;
+  word_t data;
+  bit    found;
+  int    mark;
+  int    rest;
+  int    index;
+  sync_host(0, 7'd0, 7'd0, record);
+  ack_min = 0;
+  ack_max = 3;
+  index   = 0;
+  for (int offset = -45; offset <= 45; offset += 3) begin
+    data = 32'h7600_0000 + index;
+    h = req_hdr(0, PktWrite, 16'(16'h0760 + index), 1'b0, next_seq[0]);
+    next_seq[0]++;
+    index++;
+    drain_queued(rest);
+    mark = observed.size();
+    send_logged(h, data, '0);
+    if (rest + 15 + offset > 0) begin
+      wait_cycles(rest + 15 + offset);
+    end
+    inst_reset(1'b0);
+    wait_cycles(2);
+    inst_clock(1'b0);
+
+    wait_answer(h, mark, 1'b1, 1500, o, found);
+    check(found, $sformatf("reset at offset %0d: request never answered FINAL", offset));
+    if (found) begin
+      $display("NOTE    reset at offset %0d: FINAL code %0d %s", offset, o.plain[62:59],
+               o.inserted ? "inserted" : "in place");
+      check(o.plain[62:59] inside {NodeOk, NodeInstReset}, $sformatf(
+            "reset at offset %0d: code %0d, expected OK or INST_RESET", offset, o.plain[62:59]));
+
+      // The retry gets the same answer from the record
+      h.retry = 1'b1;
+      h.tag   = h.tag + 4'd1;
+      mark = observed.size();
+      send_logged(h, data, '0);
+      wait_answer(h, mark, 1'b1, 600, again, found);
+      check(found, $sformatf("reset at offset %0d: retry never answered FINAL", offset));
+      check(!found || (again.plain[57] && (again.plain[62:59] == o.plain[62:59])), $sformatf(
+            "reset at offset %0d: retry answered code %0d replay %0d after code %0d", offset,
+            again.plain[62:59], again.plain[57], o.plain[62:59]));
+    end
+    inst_clock(1'b1);
+    wait_cycles(4);
+    inst_reset(1'b1);
+    wait_cycles(300);
+  end
+  access("write after the sweep", 0, PktWrite, 16'h077F, 32'h77FF_0001, '0, NodeOk, '0, 1'b1, h);
   finish_checks(1'b1);
 endtask

@@ -79,8 +79,10 @@ module mpsn_node_smoke_tb;
   int    inst_writes   [logic [InstRegW-1:0]];
   int    inst_accesses;
   int    ack_delay;
+  bit    inst_hold;
 
   initial begin
+    inst_hold        = 1'b0;
     inst_ack         = 1'b0;
     inst_rdata       = '0;
     inst_side_effect = 1'b0;
@@ -95,7 +97,7 @@ module mpsn_node_smoke_tb;
   always @(posedge inst_clk) begin
     inst_ack         <= 1'b0;
     inst_side_effect <= 1'b0;
-    if (inst_req && !inst_ack) begin
+    if (inst_req && !inst_ack && !inst_hold) begin
       if (ack_delay == 0) begin
         inst_ack      <= 1'b1;
         inst_accesses <= inst_accesses + 1;
@@ -321,6 +323,17 @@ module mpsn_node_smoke_tb;
     return n;
   endfunction
 
+  function automatic int count_pkt(pkt_bytes_t want, int mark);
+    int n;
+    n = 0;
+    for (int i = mark; i < rx_pkts.size(); i++) begin
+      if (rx_pkts[i] === want) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
   // One request answered in place with the given payload
   task automatic transact_final(hdr_t h, logic [8*PayloadBytes-1:0] req_payload,
                                 logic [8*PayloadBytes-1:0] answer, string what);
@@ -401,6 +414,17 @@ module mpsn_node_smoke_tb;
     check(inst_value(addr[InstRegW-1:0]) == 32'(addr), "write amid traffic not applied");
   endtask
 
+  // Host 1 reads RECORD[0], which a read by another host leaves as it is
+  task automatic check_record0(seq_t seq, word_t want, string what);
+    hdr_t h;
+    h = make_hdr(KindRequest, NodeId, 4'd9, 2'd1, PktRead, 1'b0, seq, 16'h8010);
+    transact_final(h, '0, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, want), what);
+  endtask
+
+  function automatic word_t record_word(logic done, seq_t seq);
+    return {23'h0, 1'b1, done, seq};
+  endfunction
+
   // ===========================================================================
   // Worked vectors
   // ===========================================================================
@@ -436,6 +460,7 @@ module mpsn_node_smoke_tb;
     hdr_t       h;
     pkt_bytes_t bad;
     pkt_bytes_t got;
+    hdr_t       held;
     int         mark;
     int         position;
     int         accesses;
@@ -597,13 +622,95 @@ module mpsn_node_smoke_tb;
       insert_amid_traffic(7'(i), 16'h0050 + 16'(i), 4);
     end
 
-    // Instrument reset alone: requests are answered INST_RESET
+    // Access held in the bridge: a queued request leaves done clear, a sync
+    // op waits, and a BUSY refusal is cached and left alone by the completion
+    inst_hold = 1'b1;
+    h = make_hdr(KindRequest, NodeId, 4'd1, 2'd0, PktWrite, 1'b0, 7'd20, 16'h0080);
+    mark = rx_pkts.size();
+    tx_queue.push_back(make_pkt(h, {32'h80, 32'h0}));
+    expect_pkt(make_pkt(as_response(h), '0), mark, "held write PENDING", position);
+    check_record0(7'd10, record_word(1'b0, 7'd20), "RECORD[0] while queued");
+    held = h;
+    h = make_hdr(KindRequest, NodeId, 4'd2, 2'd0, PktSync, 1'b0, 7'd0, 16'h0005);
+    transact_final(h, '0, '0, "sync op while queued");
+    check(dut.bcast_records[0].seq == 7'd0 && dut.bcast_records[0].valid,
+          "sync op while queued changed the broadcast record");
+    h = make_hdr(KindRequest, NodeId, 4'd3, 2'd0, PktWrite, 1'b0, 7'd21, 16'h0084);
+    transact_final(h, {32'h84, 32'h0}, rsp_plain(1'b1, NodeBusy, 1'b0, 1'b0, '0), "BUSY");
+    check_record0(7'd11, record_word(1'b1, 7'd21), "RECORD[0] after BUSY");
+    mark = rx_pkts.size();
+    inst_hold = 1'b0;
+    expect_pkt(make_pkt(as_response(held), rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0)), mark,
+               "held write FINAL after BUSY", position);
+    check(inst_value(15'h0080) == 32'h80, "held write not applied");
+    check_record0(7'd12, record_word(1'b1, 7'd21), "RECORD[0] after a late completion");
+    h.retry = 1'b1;
+    transact_final(h, {32'h84, 32'h0}, rsp_plain(1'b1, NodeBusy, 1'b0, 1'b1, '0),
+                   "BUSY replayed to its retry");
+    wait_cycles(100);
+    check(write_count(15'h0084) == 0, "refused write applied");
+    h = make_hdr(KindRequest, NodeId, 4'd4, 2'd0, PktSync, 1'b0, 7'd0, 16'h0000);
+    transact_final(h, '0, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, record_word(1'b1, 7'd21)),
+                   "sync op after the entry freed");
+
+    // A retry that matches the record in sequence number alone is not replayed
+    h = make_hdr(KindRequest, NodeId, 4'd5, 2'd0, PktRead, 1'b0, 7'd22, 16'h0010);
+    transact_pending(h, '0, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, 32'hAAAA5555), "read 10");
+    h = make_hdr(KindRequest, NodeId, 4'd5, 2'd0, PktWrite, 1'b1, 7'd22, 16'h0010);
+    transact_pending(h, {32'h22222222, 32'h0}, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0),
+                     "retry with another op");
+    check(inst_value(15'h0010) == 32'h22222222, "retry with another op not applied");
+    accesses = inst_accesses;
+    transact_final(h, {32'h22222222, 32'h0}, rsp_plain(1'b1, NodeOk, 1'b0, 1'b1, '0),
+                   "retry with the same op and address");
+    h.addr = 16'h0014;
+    transact_pending(h, {32'h14141414, 32'h0}, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0),
+                     "retry with another address");
+    check(inst_value(15'h0014) == 32'h14141414, "retry with another address not applied");
+    check(inst_accesses == accesses + 1, "retries of read 10 access count");
+
+    // A sync op drops the response of its host still waiting for insertion.
+    // The first FINAL fills the buffer, traffic keeps it full, so the second
+    // FINAL waits in its slot.
+    h    = make_hdr(KindRequest, NodeId, 4'd6, 2'd2, PktWrite, 1'b0, 7'd30, 16'h0090);
+    mark = rx_pkts.size();
+    tx_queue.push_back(make_pkt(h, {32'h90, 32'h0}));
+    held = make_hdr(KindRequest, NodeId, 4'd7, 2'd0, PktWrite, 1'b0, 7'd23, 16'h0094);
+    tx_queue.push_back(make_pkt(held, {32'h94, 32'h0}));
+    for (int i = 0; i < 3 * TrafficPkts; i++) begin
+      tx_queue.push_back(
+          make_pkt(make_hdr(KindRequest, 6'd9, 4'(i), 2'd1, PktRead, 1'b0, 7'(i), 16'h0044), '0));
+    end
+    expect_pkt(make_pkt(as_response(h), rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0)), mark,
+               "host 2 FINAL", position);
+    wait_cycles(100);
+    check(inst_value(15'h0094) == 32'h94, "host 0 write not applied");
+    check(dut.u_ring.u_insert.slot_valid_q[0], "host 0 FINAL not waiting");
+    h = make_hdr(KindRequest, NodeId, 4'd8, 2'd0, PktSync, 1'b0, 7'd0, 16'h0000);
+    tx_queue.push_front(make_pkt(h, '0));
+    expect_pkt(make_pkt(
+               as_response(h), rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, record_word(1'b1, 7'd23))), mark,
+               "sync op over a waiting FINAL", position);
+    wait_cycles(PktBytes * (3 * TrafficPkts + 4));
+    check(count_pkt(make_pkt(as_response(held), '0), mark) == 1, "host 0 write PENDING");
+    check(count_pkt(make_pkt(as_response(held), rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0)), mark
+          ) == 0, "host 0 write: the FINAL dropped by the sync op was inserted");
+    held.retry = 1'b1;
+    transact_final(held, {32'h94, 32'h0}, rsp_plain(1'b1, NodeOk, 1'b0, 1'b1, '0),
+                   "retry after the sync op");
+
+    // Instrument reset alone: requests are answered INST_RESET, and the
+    // refusal is replayed to a retry after the reset ends
     inst_rst_n = 1'b0;
     wait_cycles(40);
     h = make_hdr(KindRequest, NodeId, 4'd1, 2'd0, PktWrite, 1'b0, 7'd15, 16'h0060);
     transact_final(h, {32'h60, 32'h0}, rsp_plain(1'b1, NodeInstReset, 1'b0, 1'b0, '0),
                    "write in instrument reset");
     inst_rst_n = 1'b1;
+    wait_cycles(100);
+    h.retry = 1'b1;
+    transact_final(h, {32'h60, 32'h0}, rsp_plain(1'b1, NodeInstReset, 1'b0, 1'b1, '0),
+                   "INST_RESET replayed to its retry");
     wait_cycles(100);
     check(write_count(15'h0060) == 0, "write in instrument reset applied");
 
@@ -627,8 +734,7 @@ module mpsn_node_smoke_tb;
                    "retry after ring reset");
     check(write_count(15'h0070) == 0, "write during ring reset applied");
     h = make_hdr(KindRequest, NodeId, 4'd3, 2'd0, PktRead, 1'b0, 7'd17, 16'h8010);
-    transact_final(h, '0, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0),
-                   "RECORD[0] after NO_RECORD");
+    transact_final(h, '0, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0), "RECORD[0] after NO_RECORD");
 
     // A request for another node passes unchanged on the two-cycle path
     wait_cycles(16 * 8);
