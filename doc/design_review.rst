@@ -33,14 +33,14 @@ The findings of the architecture review are listed below.
      - A tag is allocated only when the host and node pair is free, and poll
        reads and retransmissions follow the same rule ("Controller
        Behaviour", Tags and sequence numbers; "Ordering and Outcome").
-     - planned: poll_after_write_order, not yet run
+     - planned: ring_poll_after_write, not yet run
    * - DR-02
      - A unicast trim queued after a broadcast leaves first and the broadcast
        then overwrites it.
      - high
      - A broadcast waits for the host's earlier requests on the ring and
        blocks its later ones ("Ordering and Outcome").
-     - planned: bcast_fence_unicast, not yet run
+     - ``ring_bcast_1`` passed
    * - DR-03
      - A sequencer write admitted before an APB reserve lands after the
        reserve has completed.
@@ -48,14 +48,14 @@ The findings of the architecture review are listed below.
      - Reservation is checked at tag allocation and a reserve waits for the
        other hosts' tags on the node ("Controller Behaviour", Tags and
        sequence numbers; "Ordering and Outcome").
-     - planned: reserve_vs_admitted, not yet run
+     - planned: tb_reserve_vs_admitted, not yet run
    * - DR-04
      - Writes waiting for one busy node fill all 16 tags and starve the
        other hosts.
      - medium
      - Only a request that can be sent gets a tag, from a four-entry window
        per host queue ("Controller Behaviour", Tags and sequence numbers).
-     - planned: window_busy_node_throughput, not yet run
+     - planned: ring_window_busy_node, not yet run
    * - DR-05
      - A sequencer read of one node follows a write to another node with no
        order, so a poll skip acts on stale state.
@@ -63,16 +63,17 @@ The findings of the architecture review are listed below.
      - Fence bit per list entry, always set for a poll with a skip count.
        Not yet in the specification, because "Command-List Sequencer" is not
        specified in this revision.
-     - planned: seq_fence_poll_skip, not yet run
+     - ``seq_1`` and ``tb_seq_sweep`` passed
    * - DR-06
      - A crossing reset on one side replays the held transfer or takes a
        stale toggle as new.
      - high
      - Both halves of every crossing reset together, and a held access ends
        with its reset code ("Resets").
-     - ``mpsn_msg`` for the node ring-side reset with an access held across
-       it, not passed (run past its time limit); planned:
-       bridge_reset_each_side, not yet run
+     - ``cdc_handshake_random_1``, ``cdc_handshake_random_2``,
+       ``bridge_random_1`` and ``bridge_random_2`` passed; ``mpsn_msg`` for
+       the node ring-side reset with an access held across it, not passed
+       (run past its time limit)
    * - DR-07
      - After a controller reset sequence numbers restart and a retry matches
        a stale record, so a write is answered done and never applied.
@@ -81,20 +82,20 @@ The findings of the architecture review are listed below.
        ("Controller Behaviour", Tags and sequence numbers; "Node Behaviour",
        The record). The model found the rule incomplete (M-1, M-3, M-7).
      - ``mpsn_msg``, not passed (run past its time limit); planned:
-       ctrl_reset_retry_stale_record, not yet run
+       tb_ctrl_reset_stale_record, not yet run
    * - DR-08
      - TAP requests in flight at a core reset never complete, and a TAP
        reset reissues an old ticket.
      - high
      - Core reset ends handed-over TAP requests with ``CORE_RESET``, and a
        TAP reset discards its records ("Resets").
-     - planned: tap_core_reset, not yet run (TAP not built)
+     - ``tb_tap_reset`` passed
    * - DR-09
      - A corrupted unicast write is retransmitted after a broadcast of the
        same host and overwrites it.
      - medium
      - The broadcast fence of DR-02 ("Ordering and Outcome").
-     - planned: bcast_after_corrupted_write, not yet run
+     - planned: ring_bcast_after_corrupted_write, not yet run
    * - DR-10
      - A ring out of SYNC fills a shared host queue and stalls the other
        rings.
@@ -102,7 +103,7 @@ The findings of the architecture review are listed below.
      - One queue per host and ring, and ``RING_DOWN`` for a ring that is
        down ("Controller Behaviour", Tags and sequence numbers and
        Resynchronization).
-     - planned: ring_down_isolation, not yet run
+     - planned: tb_ring_down_isolation, not yet run
    * - DR-11
      - A request waiting for a slot on a ring that is down has no deadline
        and hangs.
@@ -110,21 +111,22 @@ The findings of the architecture review are listed below.
      - Deadlines start at tag allocation and an unsent tag ends
        ``NOT_SENT`` ("Host Requests and Completions", Retry budget).
      - ``mpsn_table`` passed; ``mpsn_msg`` not passed (run past its time
-       limit, and M-3); planned: not_sent_ring_down, not yet run
+       limit, and M-3); planned: ring_not_sent_ring_down, not yet run
    * - DR-12
      - After a byte slip the lock stays on the old phase until ALPHA bad
        headers, well past the resynchronization target.
      - medium
      - Phase counts run in every state and the lock moves after two bad
        headers to a phase at DELTA ("Delineation").
-     - planned: delin_byte_slip, not yet run
+     - ``delin_1``, ``delin_2`` and ``node_delin`` passed
    * - DR-13
      - The round trip was counted unloaded, so the 16-tag limit fell below
        the write target.
      - low
      - All tags are in flight, and the attempt time is derived from the
        loaded worst case (architecture, Budgets).
-     - planned: write_rate_all_tags, not yet run
+     - ``ring_throughput_1`` passed; ``tb_throughput`` is a known issue,
+       below the write target, and was not run
 
 The cases of the second review are listed below.
 
@@ -145,8 +147,8 @@ The cases of the second review are listed below.
      - The CRC-16 runs over header bytes 0 to 4 with the kind bits as zero,
        and the receiver compares the register address ("Packet Format",
        Payload Scrambling and CRC-16; "Controller Behaviour", Matching).
-     - planned: hec_escape_crc16, not yet run. Not in the models, which
-       treat a caught error as a loss.
+     - ``node_hec_escape``, ``txrx_hec_escape_1`` and ``txrx_hec_escape_2``
+       passed. Not in the models, which treat a caught error as a loss.
    * - DR-15
      - A node that skipped the broadcasts to other groups keeps a stale
        broadcast record, and the retry of a later broadcast with the same
@@ -155,8 +157,8 @@ The cases of the second review are listed below.
      - Every node records every good broadcast, marking non-members not
        applied ("Node Behaviour", Broadcast). The fix is incomplete (M-2,
        M-4).
-     - ``mpsn_msg``, not passed (run past its time limit); planned:
-       bcast_record_wrap, not yet run
+     - ``node_bcast`` passed; ``mpsn_msg``, not passed (run past its time
+       limit)
    * - DR-16
      - A write accepted by the instrument just before its clock stopped is
        answered ``STALLED`` on retry and then takes effect, so software
@@ -166,30 +168,31 @@ The cases of the second review are listed below.
        ends ``TIMEOUT`` ("Node Behaviour", Conversion; "Instrument Bridge";
        "Host Requests and Completions", Completion codes). Related holes
        remain (M-5, M-6).
-     - ``mpsn_msg``, not passed (run past its time limit); planned:
-       bridge_stall_retry, not yet run
+     - ``node_bridge`` passed; ``mpsn_msg``, not passed (run past its time
+       limit)
    * - DR-17
      - A broadcast of another host in flight overwrites a node after a
        reserve completes.
      - medium
      - A reserve completes only when no other host has a tag or broadcast in
        flight or in quarantine on the node or ring ("Ordering and Outcome").
-     - planned: reserve_vs_bcast_quarantine, not yet run. Not in the models.
+     - planned: ring_reserve_vs_bcast, not yet run. Not in the models.
    * - DR-18
      - After a node reset the sync op made no record, so the retry of the
        first write was answered ``NO_RECORD``.
      - high
      - A sync op makes a valid record, not done, and sets the broadcast
        record ("Node Behaviour", The record).
-     - ``mpsn_msg``, not passed (run past its time limit); planned:
-       node_reset_sync_retry, not yet run
+     - ``node_reset_sync_retry`` passed; ``mpsn_msg``, not passed (run past
+       its time limit)
    * - DR-19
      - Repeated write data forms a good header at a false byte phase, and
        after a byte slip the lock can move there.
      - medium
      - The payload is scrambled with a key seeded from the CRC-16 state after
        the header ("Packet Format", Payload Scrambling and CRC-16).
-     - planned: delin_false_phase_data, not yet run. Not in the models.
+     - ``node_false_phase`` and ``txrx_false_phase`` passed. Not in the
+       models.
 
 Protocol Model Findings
 =======================

@@ -2196,6 +2196,9 @@ module mpsn_node_tb;
       "m6":      test_m6();
       "m7":      test_m7();
       "inst_reset_sweep": test_inst_reset_sweep();
+      "hec_escape":       test_hec_escape();
+      "reset_sync_retry": test_reset_sync_retry();
+      "false_phase":      test_false_phase();
       default:   check(1'b0, {"unknown test ", test_name});
     endcase
 

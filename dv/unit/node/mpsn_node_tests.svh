@@ -1286,3 +1286,256 @@ task automatic test_inst_reset_sweep();
   access("write after the sweep", 0, PktWrite, 16'h077F, 32'h77FF_0001, '0, NodeOk, '0, 1'b1, h);
   finish_checks(1'b1);
 endtask
+
+// ===========================================================================
+// Header errors that the HEC misses
+// ===========================================================================
+
+// The HEC generator x^8+x^2+x+1 shifted k bits up from the last HEC bit, as
+// an error over header and HEC. It keeps the HEC good for every k.
+function automatic logic [47:0] hec_escape(int k);
+  return 48'h107 << k;
+endfunction
+
+task automatic test_hec_escape();
+  hdr_t       h;
+  hdr_t       bent;
+  obs_t       o;
+  word_t      record;
+  word_t      value;
+  word_t      data;
+  pkt_bytes_t p;
+  bit         found;
+  int         mark;
+  int         accesses;
+  int         crc_before;
+  bit         record_done;
+  seq_t       record_seq;
+  int         shifts[5] = '{0, 5, 8, 16, 24};
+  sync_host(0, 7'd10, 7'd0, record);
+  record_done = 1'b0;
+  record_seq  = 7'd10;
+  local_read(2, 16'h8006, value);
+  crc_before = int'(value);
+
+  foreach (shifts[i]) begin
+    data = 32'hE140_0000 + i;
+    h = req_hdr(0, PktWrite, 16'(16'h0010 + i), 1'b0, next_seq[0]);
+    next_seq[0]++;
+    p = build(h, {data, 32'h0});
+    p[127:80] = p[127:80] ^ hec_escape(shifts[i]);
+    bent = hdr_of(p);
+    check(hec_good(p) && (bent.kind == KindRequest) && (bent.node == NodeId) && !bent.addr[15],
+          $sformatf("shift %0d: corrupted header not a good request to this node", shifts[i]));
+    check(bent != h, $sformatf("shift %0d: header unchanged", shifts[i]));
+
+    // Converted with the HEC good, nothing applied, the response fails its CRC-16
+    accesses = inst_accesses;
+    mark = observed.size();
+    send(p);
+    wait_answer(bent, mark, 1'b0, AnswerWait, o, found);
+    check(found, $sformatf("shift %0d: request not converted", shifts[i]));
+    check(!found || (o.hec_ok && !o.crc_ok), $sformatf(
+          "shift %0d: response to a corrupted header passes its CRC-16", shifts[i]));
+    wait_cycles(200);
+    check(inst_accesses == accesses, $sformatf(
+          "shift %0d: corrupted header reached the instrument", shifts[i]));
+    check(writes_of(int'(h.addr[InstRegW-1:0]), data) +
+          writes_of(int'(bent.addr[InstRegW-1:0]), data) == 0, $sformatf(
+          "shift %0d: write with a corrupted header applied", shifts[i]));
+    expect_record($sformatf("shift %0d: after the corrupted header", shifts[i]), 0, 1'b1,
+                  record_done, record_seq);
+
+    // The retry is applied once, to the register it names
+    h.retry = 1'b1;
+    h.tag   = h.tag + 4'd1;
+    expect_queued($sformatf("shift %0d: retry", shifts[i]), h, data, '0, NodeOk, '0, 1'b1);
+    wait_cycles(50);
+    check(writes_of(int'(h.addr[InstRegW-1:0]), data) == 1, $sformatf(
+          "shift %0d: retry not applied once", shifts[i]));
+    record_done = 1'b1;
+    record_seq  = h.seq;
+  end
+  local_read(2, 16'h8006, value);
+  check(int'(value) == crc_before + $size(shifts), $sformatf(
+        "CRC_ERRORS %0d after %0d headers that escaped the HEC, %0d before", value, $size(shifts),
+        crc_before));
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Ring-side reset, sync op and the retry of the first write
+// ===========================================================================
+
+task automatic test_reset_sync_retry();
+  hdr_t       h;
+  obs_t       o;
+  word_t      record;
+  word_t      value;
+  word_t      data;
+  pkt_bytes_t p;
+  int         mark;
+  int         accesses;
+  seq_t       proposed;
+  reg_addr_t  addr;
+  for (int round = 0; round < 2; round++) begin
+    addr = 16'(16'h0780 + round);
+
+    // A done record from before the reset
+    sync_host(0, 7'd20, 7'd0, record);
+    access("write before the reset", 0, PktWrite, addr, 32'h7800_0000 + round, '0, NodeOk, '0,
+           1'b1, h);
+    ring_reset(8);
+    wait_sync();
+    expect_record("after the ring-side reset", 0, 1'b0, 1'b0, 7'd0);
+
+    // The sync op makes a valid record that is not done
+    proposed = 7'(50 + round);
+    sync_host(0, proposed, 7'd3, record);
+    check(record == {23'h0, 1'b1, 1'b0, proposed}, $sformatf(
+          "round %0d: sync op after the reset returned %08h", round, record));
+    expect_record("after the sync op", 0, 1'b1, 1'b0, proposed);
+    local_read(2, 16'h8014, value);
+    check(value == 32'h0000_0103, $sformatf("round %0d: BCAST_RECORD[0] %08h after the sync op",
+                                            round, value));
+
+    // First attempt corrupted, in its payload or in its header
+    data = 32'h7810_0000 + round;
+    h = req_hdr(0, PktWrite, addr, 1'b0, next_seq[0]);
+    next_seq[0]++;
+    check(h.seq == proposed + 7'd1, $sformatf("round %0d: first write has seq %0d", round, h.seq));
+    p = flip_byte(build(h, {data, 32'h0}), (round == 0) ? 9 : 3, 8'h04);
+    sent_writes.push_back('{h, data, 1'b0});
+    accesses = inst_accesses;
+    send(p);
+    wait_cycles(300);
+    check(inst_accesses == accesses, $sformatf("round %0d: corrupted attempt reached the instrument",
+                                               round));
+    expect_record("after the corrupted attempt", 0, 1'b1, 1'b0, proposed);
+
+    // The retry is queued and applied once, never NO_RECORD
+    h.retry = 1'b1;
+    h.tag   = h.tag + 4'd1;
+    expect_queued($sformatf("round %0d: retry of the first write", round), h, data, '0, NodeOk, '0,
+                  1'b1);
+    wait_cycles(50);
+    check(writes_of(int'(addr), data) == 1, $sformatf("round %0d: retry not applied once", round));
+    expect_record("after the retry", 0, 1'b1, 1'b1, h.seq);
+
+    // A further retry is answered from the cache
+    accesses = inst_accesses;
+    h.tag = h.tag + 4'd1;
+    mark = observed.size();
+    send_logged(h, data, '0);
+    expect_answer("second retry", h, mark, 1'b1, NodeOk, 1'b1, '0, 1'b1, o);
+    wait_cycles(100);
+    check(inst_accesses == accesses, $sformatf("round %0d: second retry reached the instrument",
+                                               round));
+  end
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Repeated register data and a byte slip
+// ===========================================================================
+
+localparam word_t FalseData = 32'h0000_00F5;
+
+// Writes of one data word that, unscrambled, holds a good header at byte 6
+task automatic send_false_data(int count);
+  hdr_t   h;
+  plain_t plain;
+  int     host;
+  plain = {FalseData, 32'h0};
+  check(hec_calc(plain[63:24]) == plain[23:16], "write data holds no good header");
+  for (int i = 0; i < count; i++) begin
+    host = i % 3;
+    h = req_hdr(host, PktWrite, 16'h8001, 1'b0, next_seq[host]);
+    next_seq[host]++;
+    send(build(h, plain));
+  end
+endtask
+
+task automatic test_false_phase();
+  hdr_t       h;
+  pkt_bytes_t p;
+  int         limit;
+  int         rest;
+  int         start;
+  int         taken;
+  int         old_phase;
+  int         new_phase;
+  int         wrong;
+  bit         watching;
+  limit = (6 + 1) * 16;
+  fill_mode = 0;
+  drain_queued(rest);
+  send_false_data(30);
+  wait_cycles(rest + 30 * 16 - 64);
+
+  for (int trial = 0; trial < 10; trial++) begin
+    int position;
+    position = 1 + trial % 5;
+
+    // Queue changes just after a rising edge, so the next byte goes out at cycle
+    @(posedge clk);
+    #1;
+    drain_queued(rest);
+    send_false_data(8);
+
+    // One byte dropped from the header of a request, own or foreign
+    h = req_hdr(2, PktWrite, 16'h8001, 1'b0, next_seq[2]);
+    next_seq[2]++;
+    if (trial >= 5) begin
+      h.node = NodeId + 6'd3;
+    end
+    p = build(h, {FalseData, 32'h0});
+    for (int i = 0; i < 16; i++) begin
+      if (i != position) begin
+        drive_q.push_back(byte_of(p, i));
+      end
+    end
+    start = cycle + drive_q.size();
+    send_false_data(16);
+    old_phase = (start + 1) & 15;
+    new_phase = start & 15;
+
+    // The input model follows the rules, so a lock elsewhere is a false phase
+    wrong    = 0;
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        @(negedge clk);
+        if ((cycle >= start) && (dl_state[0] == DelinSync) && (dl_lock[0] != old_phase) &&
+            (dl_lock[0] != new_phase)) begin
+          wrong++;
+        end
+      end
+    join_none
+    while (cycle < start + limit + 64) begin
+      @(negedge clk);
+    end
+    watching = 1'b0;
+    wait_cycles(2);
+
+    taken = -1;
+    for (int i = 0; i < observed.size(); i++) begin
+      if ((taken < 0) && !observed[i].inserted && observed[i].hec_ok &&
+          (observed[i].cycle - Latency >= start)) begin
+        taken = observed[i].cycle - Latency - start;
+      end
+    end
+    $display("NOTE    byte %0d dropped from a%s request: first conversion %0d bytes after the slip",
+             position, (trial >= 5) ? " foreign" : "n own", taken);
+    check((taken >= 0) && (taken <= limit), $sformatf(
+          "byte %0d dropped: first conversion %0d bytes after the slip, limit %0d", position, taken,
+          limit));
+    check((taken < 0) || ((taken & 15) == 0), $sformatf(
+          "byte %0d dropped: conversion at byte %0d of a packet", position, taken & 15));
+    check(wrong == 0, $sformatf("byte %0d dropped: locked %0d bytes on a false phase", position,
+                                wrong));
+    check((dl_state[0] == DelinSync) && (dl_lock[0] == new_phase), $sformatf(
+          "byte %0d dropped: lock at phase %0d, true phase %0d", position, dl_lock[0], new_phase));
+  end
+  finish_checks(1'b1);
+endtask

@@ -275,6 +275,8 @@ module mpsn_txrx_tb;
   int               model_stale;
   int               model_events;
   int               corrupted;
+  bit               escape_on;
+  int               escaped;
 
   // Transaction id of each tag as the ring sees it
   int               ring_id       [NumTags];
@@ -357,7 +359,16 @@ module mpsn_txrx_tb;
     hdr_hit = 0;
     pay_hit = 0;
     sent = p;
-    if (traffic_on && $urandom_range(0, 9) == 0) begin
+
+    // The HEC generator shifted inside header and HEC passes the HEC, and
+    // only the CRC-16 over the header can catch it. Kind bits are left alone.
+    if (escape_on && traffic_on && keep_copy && $urandom_range(0, 5) == 0) begin
+      sent[127:80] ^= 48'h107 << $urandom_range(0, 37);
+      if (sent[87:80] != hec_of(sent[127:88])) fail("escape pattern broke the HEC");
+      pay_hit = 1;
+      escaped++;
+      insert_q.push_back(p);
+    end else if (traffic_on && $urandom_range(0, 9) == 0) begin
       pos = $urandom_range(0, PktBytes - 1);
       sent[8*(PktBytes-pos)-1-$urandom_range(0, 7)] ^= 1'b1;
       hdr_hit = (pos < 6);
@@ -551,6 +562,157 @@ module mpsn_txrx_tb;
   // Cycle loop
   // ===========================================================================
 
+  // ===========================================================================
+  // Repeated register data and a byte slip
+  // ===========================================================================
+
+  // Unscrambled, this write data holds a good header at byte 6
+  localparam word_t FalseData = 32'h0000_00F5;
+
+  int   fp_sent;
+  hdr_t fp_hdr      [int];
+  int   fp_reported [int];
+  int   fp_report_at[int];
+  int   fp_bad_at   [$];
+
+  // Packet n is a write request whose tag waits for it, so the receiver
+  // reports it unserved when it frames the packet at the true phase
+  function automatic hdr_t fp_header(int n);
+    hdr_t h;
+    h      = '0;
+    h.kind = KindRequest;
+    h.node = node_t'(n * 5);
+    h.tag  = tag_t'(n);
+    h.host = host_t'(n % 3);
+    h.op   = PktWrite;
+    h.seq  = seq_t'(n);
+    h.addr = reg_addr_t'(n);
+    return h;
+  endfunction
+
+  // One packet, with byte drop_at left out when it is 1 to 15
+  task automatic fp_packet(int drop_at);
+    hdr_t        h;
+    logic [63:0] plain;
+    pkt_bits_t   p;
+    h     = fp_header(fp_sent);
+    plain = {FalseData, 32'h0};
+    if (serial_check(plain[63:24]) != plain[23:16]) fail("write data holds no good header");
+    p = build(h, plain);
+    fp_hdr[fp_sent] = h;
+    for (int i = 0; i < PktBytes; i++) begin
+      if (i == drop_at) continue;
+      @(negedge clk);
+      if (i == 0) begin
+        tags[int'(h.tag)].waiting = 1;
+        tags[int'(h.tag)].bcast   = 0;
+        tags[int'(h.tag)].hdr     = h;
+        publish_view();
+      end
+      rx_data = p[8*(PktBytes-i)-1-:8];
+    end
+    fp_sent++;
+  endtask
+
+  function automatic byte_t serial_check(logic [39:0] bits);
+    byte_t r;
+    r = 8'h00;
+    for (int i = 39; i >= 0; i--) begin
+      r = {r[6:0], 1'b0} ^ ((r[7] ^ bits[i]) ? 8'h07 : 8'h00);
+    end
+    return r ^ 8'h55;
+  endfunction
+
+  // Every packet from first to last reported once, none before first
+  function automatic int fp_first_after(int from, int upto);
+    for (int n = from; n <= upto; n++) begin
+      if (fp_reported.exists(n)) return n;
+    end
+    return -1;
+  endfunction
+
+  task automatic fp_check_run(string what, int from, int first, int last);
+    int limit;
+    limit = from + int'(DeltaDefault);
+    if (first < 0 || first > limit) begin
+      fail($sformatf("%s: first packet framed is %0d, limit %0d (DELTA+1 packet times)", what,
+                     first, limit));
+      return;
+    end
+    $display("NOTE    %s: first packet framed %0d packet times after the disturbance", what,
+             first - from + 1);
+    for (int n = first; n <= last; n++) begin
+      if (!fp_reported.exists(n)) fail($sformatf("%s: packet %0d not framed after SYNC", what, n));
+    end
+  endtask
+
+  task automatic run_false_phase();
+    int slip_index;
+    int first;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n   = 1'b1;
+    fp_sent = 0;
+
+    // Receiver reports: only unserved events with a header that was sent
+    fork
+      forever begin
+        @(posedge clk);
+        #0.1;
+        if (evt_valid) begin
+          int n;
+          n = int'(evt.hdr.addr);
+          if (evt.kind != RxUnserved || !fp_hdr.exists(n) || evt.hdr != fp_hdr[n]) begin
+            fail($sformatf("receiver reported %s with header %010h, which was never sent",
+                           evt.kind.name(), evt.hdr));
+          end else if (fp_reported.exists(n)) begin
+            fail($sformatf("packet %0d reported twice", n));
+          end else begin
+            fp_reported[n]  = 1;
+            fp_report_at[n] = cycle;
+          end
+        end
+        if (hec_bad || crc_bad || stale) fp_bad_at.push_back(cycle);
+        cycle++;
+      end
+    join_none
+
+    // From reset
+    repeat (30) fp_packet(-1);
+    first = fp_first_after(0, 29);
+    fp_check_run("from reset", 0, first, 27);
+
+    // A byte dropped from bytes 1 to 5 of one request, 16 packets after it
+    for (int trial = 0; trial < 10; trial++) begin
+      int position;
+      int bad_after;
+      position = 1 + trial % 5;
+      repeat (8) fp_packet(-1);
+      fp_bad_at.delete();
+      slip_index = fp_sent;
+      fp_packet(position);
+      repeat (16) fp_packet(-1);
+      repeat (2) fp_packet(-1);
+      first = fp_first_after(slip_index + 1, slip_index + 16);
+
+      // Nothing bad or stale is framed once SYNC has returned
+      bad_after = 0;
+      if (first >= 0) begin
+        foreach (fp_bad_at[i]) bad_after += (fp_bad_at[i] > fp_report_at[first]);
+      end
+      fp_check_run($sformatf("byte %0d dropped", position), slip_index + 1, first,
+                   slip_index + 16);
+      for (int n = slip_index - 8; n < slip_index; n++) begin
+        if (!fp_reported.exists(n)) fail($sformatf("packet %0d before the slip not framed", n));
+      end
+      if (bad_after != 0) begin
+        fail($sformatf("byte %0d dropped: %0d bad or stale packets framed after SYNC returned",
+                       position, bad_after));
+      end
+    end
+    if (rx_state != DelinSync) fail("receiver not in SYNC at the end");
+  endtask
+
   int flush_at;
 
   initial begin
@@ -573,6 +735,8 @@ module mpsn_txrx_tb;
     model_stale = 0;
     model_events = 0;
     corrupted = 0;
+    escaped = 0;
+    escape_on = $test$plusargs("HEC_ESCAPE");
     flush_at = 0;
     foreach (tags[t]) tags[t].waiting = 0;
     foreach (mirror[t]) mirror[t].waiting = 0;
@@ -582,6 +746,17 @@ module mpsn_txrx_tb;
     pkt = '0;
     flush = 1'b0;
     rx_data = '0;
+
+    if ($test$plusargs("FALSE_PHASE")) begin
+      run_false_phase();
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED");
+        $error("%0d errors", errors);
+      end
+      $finish;
+    end
 
     repeat (5) begin
       @(negedge clk);
@@ -648,7 +823,9 @@ module mpsn_txrx_tb;
     end
     $display("NOTE    %0d transactions, %0d events, %0d packets hit, %0d stale, %0d cycles",
              created, model_events, corrupted, model_stale, cycle);
-    $display("NOTE    bad headers %0d, bad payloads %0d", model_hec_bad, model_crc_bad);
+    $display("NOTE    bad headers %0d, bad payloads %0d, headers past the HEC %0d", model_hec_bad,
+             model_crc_bad, escaped);
+    if (escape_on && escaped < 20) fail($sformatf("only %0d headers corrupted past the HEC", escaped));
     if (flush_engine > 1) fail("flush shorter than FLUSH_LEN");
     if (created != Transactions || completed != created) fail("not every transaction completed");
     if (model_hec_bad == 0 || model_crc_bad == 0 || model_stale == 0)
