@@ -348,8 +348,10 @@ Every request ends with exactly one completion record (type
 ``host_cpl_t``) holding the host, ring, ticket, code and data. Every request
 that a host port accepts takes the next ticket of that host, including a
 request that ends at once. The record carries data (``has_data``) for a read or rmw that ends ``OK``,
-for a poll that has completed at least one read, and for every broadcast,
-and no data otherwise (``CONFLICT`` included). The one exception to exactly one completion is a core reset,
+a poll that ends ``OK`` or ends ``POLL_TIMEOUT`` after at least one read
+completed, and a broadcast that ends ``OK`` or ``PARTIAL``, and no data
+otherwise (``CONFLICT`` included). A TAP completion ended by a core reset is
+the exception given in "Test Access Port". The one exception to exactly one completion is a core reset,
 which ends every request held in the controller without a record (see
 Resets). The codes are
 listed below.

@@ -13,12 +13,13 @@ package mpsn_ref_pkg;
 
   localparam int unsigned CodeOk        = 1 << CplOk;
   localparam int unsigned CodesUnknown  = (1 << CplTimeout) | (1 << CplNoRecord);
+  localparam int unsigned CodesRefused  = (1 << CplBusy) | (1 << CplInstReset);
   localparam int unsigned CodesAny      = 32'h0000_FFFF;
 
   function automatic bit code_applies_nothing(int code);
     case (code)
       CplNotSent, CplBusy, CplBridgeTmo, CplInstReset, CplBadReg, CplReserved,
-      CplNodeFailed, CplRingDown, CplUnsupported, CplCoreReset, CplPollTimeout,
+      CplNodeFailed, CplRingDown, CplUnsupported, CplPollTimeout,
       CplConflict, CplPartial: return 1'b1;
       default: return 1'b0;
     endcase
@@ -51,6 +52,7 @@ package mpsn_ref_pkg;
 
   class mpsn_txn;
     int              ticket;
+    int              host;
     host_op_e        op;
     int              ring;
     int              node;
@@ -70,13 +72,14 @@ package mpsn_ref_pkg;
     longint unsigned cpl_at;
 
     function new();
+      host    = 0;
       allowed = CodeOk;
       done    = 1'b0;
     endfunction
 
     function string describe();
-      return $sformatf("ticket %0d %s ring %0d node %0d addr %04h data %08h mask %08h",
-                       ticket, op.name(), ring, node, addr, data, mask);
+      return $sformatf("host %0d ticket %0d %s ring %0d node %0d addr %04h data %08h mask %08h",
+                       host, ticket, op.name(), ring, node, addr, data, mask);
     endfunction
   endclass
 
@@ -112,6 +115,7 @@ package mpsn_ref_pkg;
     // Counters and switches set by tests
     bit          clean;
     bit          probes_used;
+    bit          other_hosts;
     int unsigned code_count [16];
 
     function new();
@@ -125,6 +129,7 @@ package mpsn_ref_pkg;
       end
       clean       = 1'b1;
       probes_used = 1'b0;
+      other_hosts = 1'b0;
       for (int c = 0; c < 16; c++) begin
         code_count[c] = 0;
       end
@@ -324,11 +329,40 @@ package mpsn_ref_pkg;
     // Completion check
     // -------------------------------------------------------------------------
 
+    // Access accounting runs even when the record fields are wrong, so one
+    // bad completion does not throw the instrument log out of step
     function string check(mpsn_txn t);
+      string op_msg;
+      string record_msg;
+      bit    data_op;
+      record_msg = "";
       code_count[t.code & 15]++;
       if (((t.allowed >> t.code) & 1) == 0) begin
         return $sformatf("code %s not expected", code_name(t.code));
       end
+      // Data follows by op and code ("Host Requests and Completions"); a
+      // poll that timed out carries data only after a read completed
+      if (t.code == CplCoreReset) begin
+        data_op = t.op inside {OpRead, OpRmw, OpPoll, OpBroadcast};
+      end else begin
+        case (t.op)
+          OpRead, OpRmw: data_op = (t.code == CplOk);
+          OpPoll:        data_op = (t.code == CplOk) || ((t.code == CplPollTimeout) && t.has_data);
+          OpBroadcast:   data_op = (t.code == CplOk) || (t.code == CplPartial);
+          default:       data_op = 1'b0;
+        endcase
+      end
+      if (t.has_data != data_op) begin
+        record_msg = $sformatf("has_data %0d for op %s; ", t.has_data, t.op.name());
+      end
+      if (t.code == CplCoreReset && t.cpl_data != 32'h0) begin
+        record_msg = {record_msg, $sformatf("CORE_RESET completion carries data %08h; ", t.cpl_data)};
+      end
+      op_msg = check_op(t);
+      return (record_msg == "" && op_msg == "") ? "" : {record_msg, op_msg};
+    endfunction
+
+    function string check_op(mpsn_txn t);
       case (t.op)
         OpRead, OpWrite: begin
           if (t.addr[15]) begin
@@ -358,7 +392,7 @@ package mpsn_ref_pkg;
       if (loose[r][n]) begin
         return "";
       end
-      if (t.code == CplTimeout || t.code == CplNoRecord) begin
+      if (t.code == CplTimeout || t.code == CplNoRecord || t.code == CplCoreReset) begin
         add_maybe(r, n, t.op == OpWrite, t.addr[14:0], t.data);
         if (t.op == OpWrite) begin
           inst_value[r][n].delete(int'(t.addr[14:0]));
@@ -434,7 +468,7 @@ package mpsn_ref_pkg;
       if (loose[r][n]) begin
         return "";
       end
-      if (t.code == CplTimeout || t.code == CplNoRecord) begin
+      if (t.code == CplTimeout || t.code == CplNoRecord || t.code == CplCoreReset) begin
         make_loose(r, n);
         return "";
       end
@@ -490,7 +524,7 @@ package mpsn_ref_pkg;
       if (loose[r][n]) begin
         return "";
       end
-      if (t.code == CplTimeout || t.code == CplNoRecord) begin
+      if (t.code == CplTimeout || t.code == CplNoRecord || t.code == CplCoreReset) begin
         make_loose(r, n);
         return "";
       end
@@ -554,12 +588,12 @@ package mpsn_ref_pkg;
         16'h8005, 16'h8006, 16'h8007: known = clean;
         16'h8008: begin want = 32'h2; known = clean; end
         16'h8010: known = 1'b0;
-        16'h8011, 16'h8012: known = clean && !probes_used;
+        16'h8011, 16'h8012: known = clean && !probes_used && !other_hosts;
         16'h8014: known = 1'b0;
-        16'h8015, 16'h8016: known = clean && !probes_used;
+        16'h8015, 16'h8016: known = clean && !probes_used && !other_hosts;
         default: exists = 1'b0;
       endcase
-      if (t.code == CplTimeout || t.code == CplNoRecord) begin
+      if (t.code == CplTimeout || t.code == CplNoRecord || t.code == CplCoreReset) begin
         return "";
       end
       if (!exists || (t.op == OpWrite && !writable)) begin
@@ -645,6 +679,10 @@ package mpsn_ref_pkg;
         if (t.code == CplPartial && int'(t.cpl_data) >= t.ack_expected) begin
           return $sformatf("broadcast PARTIAL with %0d acknowledgements, %0d expected",
                            t.cpl_data, t.ack_expected);
+        end
+        if (int'(t.cpl_data) > members && !t.addr[15]) begin
+          return $sformatf("broadcast counted %0d acknowledgements from %0d members",
+                           t.cpl_data, members);
         end
       end
       for (int n = 0; n < ring_nodes[t.ring]; n++) begin

@@ -46,7 +46,21 @@ package mpsn_tb_env_pkg;
   localparam int RegFaultHead = 12'h308;
   localparam int RegFaultOvf  = 12'h30C;
 
+  localparam int RegSeqCtrl    = 12'h400;
+  localparam int RegSeqStatus  = 12'h404;
+  localparam int RegSeqRange   = 12'h408;
+  localparam int RegSeqAddr    = 12'h40C;
+  localparam int RegSeqWord    = 12'h410;
+  localparam int RegSeqWrite   = 12'h424;
+  localparam int RegSeqCqHead  = 12'h430;
+  localparam int RegSeqCqData  = 12'h434;
+  localparam int RegSeqCqLevel = 12'h438;
+
   localparam logic [31:0] WindowBase = 32'h8000_0000;
+
+  localparam int HostTapId = 1;
+  localparam int HostSeqId = 2;
+  localparam int NumHostIds = 3;
 
   function automatic logic [31:0] window_addr(int ring, int node, logic [15:0] register);
     return WindowBase | (32'(ring) << 24) | (32'(node) << 18) | (32'(register) << 2);
@@ -128,6 +142,105 @@ package mpsn_tb_env_pkg;
   endclass
 
   // ===========================================================================
+  // JTAG driver
+  // ===========================================================================
+
+  localparam int          PacketLen = 144;
+  localparam logic [3:0]  IrIdcode  = 4'b0001;
+  localparam logic [3:0]  IrPacket  = 4'b1000;
+
+  typedef logic [PacketLen-1:0] packet_dr_t;
+
+  // TMS and TDI change on the falling edge of TCK and TDO is sampled on the
+  // rising edge, half a period after the TAP drives it.
+  class mpsn_jtag_driver;
+    virtual mpsn_jtag_if vif;
+    int unsigned         scans;
+    logic [3:0]          ir;
+    bit                  busy;
+
+    function new(virtual mpsn_jtag_if vif);
+      this.vif = vif;
+      scans    = 0;
+      ir       = IrIdcode;
+      busy     = 1'b0;
+    endfunction
+
+    task automatic step(bit tms, bit tdi, output bit tdo);
+      @(negedge vif.tck);
+      vif.tms <= tms;
+      vif.tdi <= tdi;
+      @(posedge vif.tck);
+      tdo = vif.tdo;
+    endtask
+
+    task automatic idle(int count);
+      bit tdo;
+      repeat (count) step(1'b0, 1'b0, tdo);
+    endtask
+
+    // Five TMS ones reach Test-Logic-Reset from any state, then Run-Test/Idle
+    task automatic reset_fsm();
+      bit tdo;
+      repeat (5) step(1'b1, 1'b0, tdo);
+      step(1'b0, 1'b0, tdo);
+      ir = IrIdcode;
+    endtask
+
+    // From Run-Test/Idle back to Run-Test/Idle
+    task automatic ir_scan(logic [3:0] value, output logic [3:0] captured);
+      bit tdo;
+      step(1'b1, 1'b0, tdo);
+      step(1'b1, 1'b0, tdo);
+      step(1'b0, 1'b0, tdo);
+      step(1'b0, 1'b0, tdo);
+      for (int i = 0; i < 4; i++) begin
+        step(i == 3, value[i], tdo);
+        captured[i] = tdo;
+      end
+      step(1'b1, 1'b0, tdo);
+      step(1'b0, 1'b0, tdo);
+      ir = value;
+    endtask
+
+    // From Run-Test/Idle to Exit1-DR, with the captured bits
+    task automatic dr_shift(int length, packet_dr_t value, output packet_dr_t captured);
+      bit tdo;
+      captured = '0;
+      step(1'b1, 1'b0, tdo);
+      step(1'b0, 1'b0, tdo);
+      step(1'b0, 1'b0, tdo);
+      for (int i = 0; i < length; i++) begin
+        step(i == length - 1, value[i], tdo);
+        captured[i] = tdo;
+      end
+      scans++;
+    endtask
+
+    // From Exit1-DR through Update-DR to Run-Test/Idle
+    task automatic dr_update();
+      bit tdo;
+      step(1'b1, 1'b0, tdo);
+      step(1'b0, 1'b0, tdo);
+    endtask
+
+    task automatic dr_scan(int length, packet_dr_t value, output packet_dr_t captured);
+      dr_shift(length, value, captured);
+      dr_update();
+    endtask
+
+    task automatic select(logic [3:0] value);
+      logic [3:0] captured;
+      if (ir != value) begin
+        ir_scan(value, captured);
+        if (captured !== 4'b0001) begin
+          tb_error($sformatf("instruction register captured %04b, expected 0001", captured));
+        end
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // Environment
   // ===========================================================================
 
@@ -146,9 +259,34 @@ package mpsn_tb_env_pkg;
     longint unsigned budget_worst [NumRings];
     logic [31:0]     desc_last  [int];
 
-    function new(virtual mpsn_apb_if vif);
+    // TAP host
+    mpsn_jtag_driver jtag;
+    mpsn_txn         tap_pending [int];
+    mpsn_txn         tap_order   [NumRings][MaxNodes][$];
+    int              tap_next_ticket;
+    int unsigned     tap_accepted;
+    int unsigned     tap_refused;
+    int unsigned     tap_completed;
+    bit              tap_core_reset_seen;
+    packet_dr_t      tap_last_capture;
+
+    // Broadcast synchronization of host 0, per ring
+    bit              bc_need_sync   [NumRings];
+    int              bc_since_sync  [NumRings];
+    longint unsigned bc_prev_first  [NumRings];
+    longint unsigned bc_reset_at;
+    int unsigned     bc_resyncs     [NumRings];
+
+    function new(virtual mpsn_apb_if vif, virtual mpsn_jtag_if jtag_vif);
       apb          = new(vif);
+      jtag         = new(jtag_vif);
       model        = new();
+      tap_next_ticket     = 0;
+      tap_accepted        = 0;
+      tap_refused         = 0;
+      tap_completed       = 0;
+      tap_core_reset_seen = 1'b0;
+      reset_bcast_tracking(0);
       accepted     = 0;
       completed    = 0;
       refused      = 0;
@@ -408,6 +546,9 @@ package mpsn_tb_env_pkg;
       if (t.op == OpWrite && code == CplOk) begin
         ok_writes[t.ring]++;
       end
+      if (t.op == OpBroadcast) begin
+        check_bcast_sync(t);
+      end
       if (final_check) begin
         msg = check_final(t);
         if (msg != "") begin
@@ -425,7 +566,7 @@ package mpsn_tb_env_pkg;
     // controller receive port after that phase was first sent. Requests of
     // one host to one node are serialized, so the phases on the transmit
     // side are taken in order, each by one transaction only.
-    longint unsigned serial_used [NumRings][MaxNodes];
+    longint unsigned serial_used [NumHostIds][NumRings][MaxNodes];
 
     function string check_final(mpsn_txn t);
       pkt_op_e         op;
@@ -455,7 +596,8 @@ package mpsn_tb_env_pkg;
       have_seq = 1'b0;
       for (int i = 0; i < tx_req[r][n].size(); i++) begin
         req = tx_req[r][n][i];
-        if (req.serial <= serial_used[r][n] || req.hdr.host != HostApb || req.at < t.push_at) begin
+        if (req.serial <= serial_used[t.host][r][n] || int'(req.hdr.host) != t.host
+            || req.at < t.push_at) begin
           continue;
         end
         if (!req.hdr.retry && (!have_seq || req.hdr.seq != last_seq)) begin
@@ -473,7 +615,7 @@ package mpsn_tb_env_pkg;
 
         // Unchecked outcomes take their first phase of the op
         if (!checked) begin
-          serial_used[r][n] = last_serial_of(r, n, req);
+          serial_used[t.host][r][n] = last_serial_of(r, n, req);
           return "";
         end
 
@@ -501,7 +643,7 @@ package mpsn_tb_env_pkg;
               && rsp.plain[47:16] != t.cpl_data) begin
             continue;
           end
-          serial_used[r][n] = last_serial_of(r, n, req);
+          serial_used[t.host][r][n] = last_serial_of(r, n, req);
           if (t.op == OpRead && t.addr == {1'b0, InstStatus} && t.code == CplOk
               && !rsp.plain[58]) begin
             return "clear-on-read status answered without the side-effect flag";
@@ -536,12 +678,351 @@ package mpsn_tb_env_pkg;
       last = req.serial;
       for (int i = 0; i < tx_req[r][n].size(); i++) begin
         if (tx_req[r][n][i].serial > last && tx_req[r][n][i].hdr.seq == req.hdr.seq
-            && tx_req[r][n][i].hdr.tag == req.hdr.tag && tx_req[r][n][i].hdr.op == req.hdr.op) begin
+            && tx_req[r][n][i].hdr.tag == req.hdr.tag && tx_req[r][n][i].hdr.op == req.hdr.op
+            && tx_req[r][n][i].hdr.host == req.hdr.host) begin
           last = tx_req[r][n][i].serial;
         end
       end
       return last;
     endfunction
+
+    // -------------------------------------------------------------------------
+    // Broadcast synchronization
+    // -------------------------------------------------------------------------
+
+    // Called at a core reset and at the start, when every pair is unsynchronized
+    function void reset_bcast_tracking(longint unsigned at);
+      bc_reset_at = at;
+      for (int r = 0; r < NumRings; r++) begin
+        bc_need_sync[r]  = 1'b0;
+        bc_since_sync[r] = 0;
+        bc_prev_first[r] = at;
+        bc_resyncs[r]    = 0;
+      end
+    endfunction
+
+    // True when host 0 sent a sync op to every node of the ring in the window
+    function bit ring_synced(int r, longint unsigned from, longint unsigned upto);
+      for (int n = 0; n < ring_nodes[r]; n++) begin
+        bit found;
+        found = 1'b0;
+        for (int i = tx_req[r][n].size() - 1; i >= 0 && !found; i--) begin
+          mon_pkt_t req;
+          req = tx_req[r][n][i];
+          if (req.hdr.host == HostApb && req.hdr.op == PktSync && req.at > from && req.at < upto) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // A host-0 broadcast after one that ended PARTIAL or TIMEOUT, or after 64
+    // broadcasts since the last synchronization, follows a sync op to every
+    // node of the ring. Broadcasts of one host on a ring are serialized.
+    function void check_bcast_sync(mpsn_txn t);
+      longint unsigned first;
+      bit              synced;
+      int              r;
+      r     = t.ring;
+      first = 0;
+      if (t.host != 0) begin
+        return;
+      end
+      for (int i = 0; i < tx_bc[r].size(); i++) begin
+        if (tx_bc[r][i].hdr.host == HostApb && !tx_bc[r][i].hdr.retry
+            && tx_bc[r][i].at >= t.push_at && tx_bc[r][i].at > bc_prev_first[r]) begin
+          first = tx_bc[r][i].at;
+          break;
+        end
+      end
+      if (first == 0) begin
+        return;
+      end
+      synced = ring_synced(r, bc_prev_first[r], first);
+      if ((bc_need_sync[r] || bc_since_sync[r] >= 64) && !synced) begin
+        tb_error($sformatf("%s sent at %0d without a sync op to every node of ring %0d (%s)",
+                           t.describe(), first, r,
+                           bc_need_sync[r] ? "previous broadcast ended PARTIAL or TIMEOUT"
+                                           : "64 broadcasts since the last synchronization"));
+        // One report per missed synchronization
+        bc_since_sync[r] = 0;
+      end
+      if (synced) begin
+        bc_resyncs[r]++;
+        bc_since_sync[r] = 0;
+      end
+      bc_since_sync[r]++;
+      bc_need_sync[r]  = t.code inside {CplPartial, CplTimeout};
+      bc_prev_first[r] = first;
+    endfunction
+
+    // The first packet of host h to node r.n sent after a cycle must be a sync
+    // op, for a pair that was left unsynchronized
+    function void expect_sync_first(int h, int r, int n, longint unsigned since, string what);
+      for (int i = 0; i < tx_req[r][n].size(); i++) begin
+        mon_pkt_t req;
+        req = tx_req[r][n][i];
+        if (int'(req.hdr.host) == h && req.at >= since) begin
+          if (req.hdr.op != PktSync || req.hdr.retry) begin
+            tb_error($sformatf("%s: first packet of host %0d to node %0d.%0d is %s, not a sync op",
+                               what, h, r, n, hdr_str(req.hdr)));
+          end
+          return;
+        end
+      end
+      tb_error($sformatf("%s: host %0d sent nothing to node %0d.%0d", what, h, r, n));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // TAP host
+    // -------------------------------------------------------------------------
+
+    function packet_dr_t tap_request_bits(mpsn_txn t);
+      packet_dr_t bits;
+      bits          = '0;
+      bits[143]     = 1'b1;
+      bits[142:138] = 5'($urandom);
+      bits[137:135] = 3'(t.op);
+      bits[134:133] = 2'(t.ring);
+      bits[132:127] = 6'(t.node);
+      bits[126:111] = t.addr;
+      bits[110:79]  = t.data;
+      bits[78:47]   = t.mask;
+      bits[46:31]   = 16'(t.poll_interval);
+      bits[30:15]   = 16'(t.poll_timeout);
+      bits[14:8]    = 7'(t.ack_expected);
+      bits[7:0]     = 8'($urandom);
+      return bits;
+    endfunction
+
+    // Completion shown by a Capture-DR, host_cpl_t from the most significant
+    // bit: host, ring, ticket, code, has_data, data
+    function void tap_capture(packet_dr_t bits);
+      mpsn_txn t;
+      int      host;
+      int      ring;
+      int      ticket;
+      int      code;
+      bit      has_data;
+      logic [31:0] data;
+      tap_last_capture = bits;
+      if (bits[142]) begin
+        tap_core_reset_seen = 1'b1;
+      end
+      if (bits[139:49] != '0) begin
+        tb_error($sformatf("PACKET capture bits 139 to 49 not zero: %036h", bits));
+      end
+      if (!bits[143]) begin
+        if (bits[48:0] != '0) begin
+          tb_error($sformatf("PACKET capture without a completion shows %013h", bits[48:0]));
+        end
+        return;
+      end
+      host     = int'(bits[48:47]);
+      ring     = int'(bits[46:45]);
+      ticket   = int'(bits[44:37]);
+      code     = int'(bits[36:33]);
+      has_data = bits[32];
+      data     = bits[31:0];
+      tap_completed++;
+      if (host != HostTapId) begin
+        tb_error($sformatf("TAP completion names host %0d", host));
+      end
+      if (!tap_pending.exists(ticket)) begin
+        tb_error($sformatf("TAP completion for ticket %0d, which is not outstanding, code %s",
+                           ticket, code_name(code)));
+        return;
+      end
+      t = tap_pending[ticket];
+      tap_pending.delete(ticket);
+      t.done     = 1'b1;
+      t.code     = code;
+      t.has_data = has_data;
+      t.cpl_data = data;
+      t.cpl_at   = cycle;
+      tb_debug($sformatf("TAP completed %s code %s data %08h", t.describe(), code_name(code),
+                         data));
+      if (ring != t.ring) begin
+        tb_error($sformatf("TAP completion ring %0d for %s", ring, t.describe()));
+      end
+      if (t.op inside {OpRead, OpWrite, OpRmw, OpPoll} && code != CplCoreReset) begin
+        if (tap_order[t.ring][t.node].size() == 0 || tap_order[t.ring][t.node][0] != t) begin
+          tb_error($sformatf("TAP completed out of acceptance order: %s", t.describe()));
+        end
+      end
+      for (int i = 0; i < tap_order[t.ring][t.node].size(); i++) begin
+        if (tap_order[t.ring][t.node][i] == t) begin
+          tap_order[t.ring][t.node].delete(i);
+          break;
+        end
+      end
+      if (final_check && code != CplCoreReset) begin
+        string msg;
+        msg = check_final(t);
+        if (msg != "") begin
+          tb_error($sformatf("%s: %s", t.describe(), msg));
+        end
+      end
+      begin
+        string msg;
+        msg = model.check(t);
+        if (msg != "") begin
+          tb_error($sformatf("%s code %s: %s", t.describe(), code_name(code), msg));
+        end
+      end
+    endfunction
+
+    task automatic tap_lock();
+      while (jtag.busy) begin
+        @(posedge jtag.vif.tck);
+      end
+      jtag.busy = 1'b1;
+    endtask
+
+    function void tap_unlock();
+      jtag.busy = 1'b0;
+    endfunction
+
+    // One scan without a request; pops a completion if one is held
+    task automatic tap_status(output packet_dr_t captured);
+      tap_lock();
+      jtag.select(IrPacket);
+      jtag.dr_scan(PacketLen, '0, captured);
+      tap_unlock();
+      tap_capture(captured);
+    endtask
+
+    // Offers a request on Update-DR; the next capture that no longer shows
+    // the request crossing tells whether it was refused
+    task automatic tap_try(mpsn_txn t, output bit ok);
+      packet_dr_t      captured;
+      int              scans;
+      longint unsigned offered_at;
+      tap_lock();
+      jtag.select(IrPacket);
+      offered_at = cycle;
+      jtag.dr_scan(PacketLen, tap_request_bits(t), captured);
+      jtag.idle(4);
+      tap_unlock();
+      tap_capture(captured);
+      scans = 0;
+      forever begin
+        tap_lock();
+        jtag.dr_scan(PacketLen, '0, captured);
+        tap_unlock();
+        if (!captured[140]) begin
+          break;
+        end
+        tap_capture(captured);
+        scans++;
+        if (scans > 50) begin
+          tb_error("TAP request still crossing after 50 scans");
+          break;
+        end
+      end
+      ok = !captured[141];
+      if (ok) begin
+        t.host    = HostTapId;
+        t.ticket  = tap_next_ticket;
+        t.push_at = offered_at;
+        model.other_hosts = 1'b1;
+        tap_next_ticket = (tap_next_ticket + 1) % 256;
+        if (tap_pending.exists(t.ticket)) begin
+          tb_error($sformatf("TAP ticket %0d reused while outstanding", t.ticket));
+        end
+        tap_pending[t.ticket] = t;
+        if (t.op inside {OpRead, OpWrite, OpRmw, OpPoll}) begin
+          tap_order[t.ring][t.node].push_back(t);
+        end
+        tap_accepted++;
+        tb_debug($sformatf("TAP accepted %s", t.describe()));
+      end else begin
+        tap_refused++;
+      end
+      tap_capture(captured);
+    endtask
+
+    task automatic tap_issue(mpsn_txn t, int tries_limit = 2000);
+      bit ok;
+      int tries;
+      tries = 0;
+      forever begin
+        tap_try(t, ok);
+        if (ok) begin
+          break;
+        end
+        tries++;
+        if (tries > tries_limit) begin
+          tb_error($sformatf("TAP request refused %0d times: %s", tries, t.describe()));
+          break;
+        end
+      end
+    endtask
+
+    task automatic tap_wait_done(mpsn_txn t, int limit = 400000);
+      packet_dr_t      captured;
+      longint unsigned start;
+      start = cycle;
+      while (!t.done) begin
+        tap_status(captured);
+        if (cycle - start > limit) begin
+          tb_error($sformatf("no TAP completion after %0d cycles: %s", limit, t.describe()));
+          break;
+        end
+      end
+    endtask
+
+    task automatic tap_drain(int limit = 400000);
+      packet_dr_t      captured;
+      longint unsigned start;
+      start = cycle;
+      while (tap_pending.size() != 0) begin
+        tap_status(captured);
+        if (cycle - start > limit) begin
+          int key;
+          void'(tap_pending.first(key));
+          tb_error($sformatf("%0d TAP requests never completed, first %s", tap_pending.size(),
+                             tap_pending[key].describe()));
+          break;
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Sequencer
+    // -------------------------------------------------------------------------
+
+    task automatic seq_store(int index, logic [31:0] words [5]);
+      model.other_hosts = 1'b1;
+      csr_write(RegSeqAddr, 32'(index));
+      for (int w = 0; w < 5; w++) begin
+        csr_write(RegSeqWord + 4 * w, words[w]);
+      end
+      csr_write(RegSeqWrite, 32'h1);
+    endtask
+
+    // Pops one completion queue entry
+    task automatic seq_pop(output bit got, output int index, output int code, output int ring,
+                           output bit has_data, output logic [31:0] data);
+      logic [31:0] head;
+      csr_read(RegSeqCqHead, head);
+      got      = head[31];
+      has_data = head[30];
+      code     = int'(head[27:24]);
+      ring     = int'(head[21:20]);
+      index    = int'(head[8:0]);
+      data     = 32'h0;
+      if (got && has_data) begin
+        csr_read(RegSeqCqData, data);
+      end
+      if (!got && head != 32'h0) begin
+        tb_error($sformatf("SEQ_CQ_HEAD %08h without valid is not zero", head));
+      end
+    endtask
 
     // -------------------------------------------------------------------------
     // End of test
@@ -552,6 +1033,9 @@ package mpsn_tb_env_pkg;
       int    count;
       if (pending.size() != 0) begin
         tb_error($sformatf("%0d requests never completed", pending.size()));
+      end
+      if (tap_pending.size() != 0) begin
+        tb_error($sformatf("%0d TAP requests never completed", tap_pending.size()));
       end
       for (int r = 0; r < NumRings; r++) begin
         for (int n = 0; n < ring_nodes[r]; n++) begin
@@ -564,6 +1048,10 @@ package mpsn_tb_env_pkg;
       end
       $display("SUMMARY accepted %0d completed %0d refused %0d apb transfers %0d max wait %0d",
                accepted, completed, refused, apb.transfers, apb.max_wait);
+      if (jtag.scans != 0) begin
+        $display("SUMMARY TAP accepted %0d completed %0d refused %0d scans %0d", tap_accepted,
+                 tap_completed, tap_refused, jtag.scans);
+      end
       for (int c = 0; c < 16; c++) begin
         if (model.code_count[c] != 0) begin
           $display("SUMMARY code %s %0d", code_name(c), model.code_count[c]);

@@ -26,18 +26,25 @@ module mpsn_tb_top #(
   logic por_n;
   logic core_rst_hold;
   logic rst_n;
+  logic tap_rst_n;
 
   initial begin
     clk = 1'b0;
     forever #(CoreHalfPs) clk = ~clk;
   end
 
+  mpsn_jtag_if jtag_if (
+    .tck(tck)
+  );
+
+  // TCK at 50 MHz
   initial begin
     tck = 1'b0;
-    forever #(20000) tck = ~tck;
+    forever #(10000) tck = ~tck;
   end
 
-  assign rst_n = por_n & ~core_rst_hold;
+  assign rst_n     = por_n & ~core_rst_hold;
+  assign tap_rst_n = por_n & jtag_if.trst_n;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -72,9 +79,9 @@ module mpsn_tb_top #(
     .pready_o      (apb_if.pready),
     .pslverr_o     (apb_if.pslverr),
     .tck_i         (tck),
-    .trst_ni       (por_n),
-    .tms_i         (1'b1),
-    .tdi_i         (1'b0),
+    .trst_ni       (tap_rst_n),
+    .tms_i         (jtag_if.tms),
+    .tdi_i         (jtag_if.tdi),
     .tdo_o         (tdo),
     .tdo_en_o      (tdo_en),
     .ring_tx_data_o(ring_tx),
@@ -85,6 +92,9 @@ module mpsn_tb_top #(
   // ===========================================================================
   // Rings
   // ===========================================================================
+
+  assign jtag_if.tdo    = tdo;
+  assign jtag_if.tdo_en = tdo_en;
 
   for (genvar r = 0; r < NumRings; r++) begin : g_ring
     localparam int N = (r == 0) ? Nodes0 : (r == 1) ? Nodes1 : (r == 2) ? Nodes2 : Nodes3;
@@ -203,6 +213,9 @@ module mpsn_tb_top #(
                                  |-> !$isunknown(apb_if.pready))
     else tb_error("pready_o unknown in an access phase");
 
+  a_tdo_known: assert property (@(posedge tck) tap_rst_n && tdo_en |-> !$isunknown(tdo))
+    else tb_error("tdo_o unknown while tdo_en_o is high");
+
   // ===========================================================================
   // Test control
   // ===========================================================================
@@ -269,7 +282,10 @@ module mpsn_tb_top #(
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "directed";
     end
-    env = new(apb_if);
+    env = new(apb_if, jtag_if);
+    jtag_if.trst_n = 1'b1;
+    jtag_if.tms    = 1'b1;
+    jtag_if.tdi    = 1'b0;
     apb_if.psel    = 1'b0;
     apb_if.penable = 1'b0;
     apb_if.pwrite  = 1'b0;

@@ -8,6 +8,9 @@
 
 int unsigned data_counter = 0;
 
+// Set while a test needs the APB bus for itself; random traffic waits
+bit apb_hold = 1'b0;
+
 function automatic logic [31:0] unique_data();
   data_counter++;
   return {data_counter[19:0], 12'($urandom)};
@@ -100,6 +103,9 @@ task automatic random_traffic(bit [3:0] rings, int count, int unsigned allowed,
     int      n;
     int      kind;
     bit      use_window;
+    while (apb_hold) begin
+      @(posedge clk);
+    end
     do begin
       r = $urandom_range(0, NumRings - 1);
     end while (!rings[r]);
@@ -123,9 +129,12 @@ task automatic random_traffic(bit [3:0] rings, int count, int unsigned allowed,
     t.allowed = allowed;
     env.issue(t, use_window);
     while (env.pending.size() > max_pending) begin
+      while (apb_hold) begin
+        @(posedge clk);
+      end
       env.pop_completion(got);
     end
-    if ($urandom_range(0, 3) == 0) begin
+    if ($urandom_range(0, 3) == 0 && !apb_hold) begin
       env.pop_completion(got);
     end
   end
@@ -502,6 +511,53 @@ task automatic clear_probe_marks();
   end
 endtask
 
+task automatic slow_instruments(bit [3:0] rings, int delay);
+  for (int r = 0; r < NumRings; r++) begin
+    if (rings[r]) begin
+      for (int n = 0; n < ring_nodes[r]; n++) begin
+        inst_ack_delay[r][n] = delay;
+      end
+    end
+  end
+endtask
+
+// Window writes to every node of the rings, with slow instruments, so the
+// rings stay busy for a while without further APB transfers
+task automatic load_other_rings(bit [3:0] rings, int per_node);
+  slow_instruments(rings, 30);
+  for (int k = 0; k < per_node; k++) begin
+    for (int r = 0; r < NumRings; r++) begin
+      if (rings[r]) begin
+        for (int n = 0; n < ring_nodes[r]; n++) begin
+          mpsn_txn t;
+          bit      ok;
+          t = env.make(OpWrite, r, n, 16'(InstScratch) + 16'($urandom_range(0, 15)),
+                       unique_data());
+          env.try_window(t, ok);
+        end
+      end
+    end
+  end
+endtask
+
+function automatic int count_requests(bit [3:0] rings, longint unsigned from,
+                                      longint unsigned upto);
+  int count;
+  count = 0;
+  for (int r = 0; r < NumRings; r++) begin
+    if (rings[r]) begin
+      for (int n = 0; n < ring_nodes[r]; n++) begin
+        for (int i = 0; i < tx_req[r][n].size(); i++) begin
+          if (tx_req[r][n][i].at >= from && tx_req[r][n][i].at <= upto) begin
+            count++;
+          end
+        end
+      end
+    end
+  end
+  return count;
+endfunction
+
 // Polls RING_STATUS of ring 2 from the start of a fault and returns the
 // first cycle it reads SYNC after its last read outside SYNC
 task automatic controller_recovery(int span, output longint unsigned at, output bit left_sync);
@@ -539,14 +595,37 @@ task automatic test_delin();
       // Garbage on every link of ring 2 at once
       probes(1'b1);
       for (int round = 0; round < 3; round++) begin
+        logic [31:0]     lost;
+        longint unsigned burst_at;
+        int              other_tx;
         wait_cycles(2000);
+
+        // The status loop below is the only APB traffic during the burst. The
+        // other rings carry a batch of slow writes queued just before it.
+        apb_hold = 1'b1;
+        load_other_rings(4'b1011, 8);
+        env.csr_read(RegCount + 32 * 2 + 4 * 7, lost);
         clear_probe_marks();
-        burst = $urandom_range(150, 400);
+        burst    = $urandom_range(150, 400);
+        burst_at = cycle;
         for (int l = 0; l <= Nodes2; l++) begin
           link_ctl[2][l].garbage_len = burst + $urandom_range(0, 15);
           link_ctl[2][l].garbage_cmd++;
         end
         controller_recovery(burst + 2000, sync_at, left_sync);
+        env.csr_read(RegCount + 32 * 2 + 4 * 7, lost);
+        other_tx = count_requests(4'b1011, burst_at, burst_at + burst);
+        apb_hold = 1'b0;
+        slow_instruments(4'b1011, -1);
+        $display("NOTE    garbage %0d: %0d bytes, loss of SYNC counted %0d, %0d requests sent on the other rings during the burst",
+                 round, burst, lost[15:0], other_tx);
+        if (lost[15:0] == 0) begin
+          tb_error($sformatf("garbage %0d: COUNT[2][7] counted no loss of SYNC", round));
+        end
+        if (other_tx == 0) begin
+          tb_error($sformatf("garbage %0d: the other rings carried no requests during the burst",
+                             round));
+        end
         delin_measure($sformatf("garbage %0d", round));
         if (sync_at == 0 || !left_sync) begin
           tb_error($sformatf("controller receiver of ring 2: left SYNC %0d, back in SYNC at %0d",
@@ -895,9 +974,10 @@ task automatic test_stall();
   t.allowed = (1 << CplTimeout) | (1 << CplBridgeTmo) | (1 << CplBusy);
   env.issue(t);
   env.wait_done(t);
+  // FAIL_LIMIT timeouts in a row mark the node failed
   for (int i = 0; i < 4; i++) begin
     env.write(0, 2, 16'(InstScratch) + 16'h6, unique_data(),
-              (1 << CplTimeout) | (1 << CplBridgeTmo) | (1 << CplBusy));
+              (1 << CplTimeout) | (1 << CplBridgeTmo) | (1 << CplBusy) | (1 << CplNodeFailed));
   end
   env.drain();
   inst_clk_stop[0][2] = 1'b0;
@@ -928,6 +1008,1134 @@ task automatic test_stall();
 endtask
 
 // =============================================================================
+// TAP host
+// =============================================================================
+
+// Resets the TAP state machine, checks IDCODE and BYPASS, selects PACKET
+task automatic tap_setup();
+  packet_dr_t captured;
+  env.tap_lock();
+  env.jtag.reset_fsm();
+  env.jtag.dr_scan(32, '0, captured);
+  if (captured[31:0] !== 32'h1D50_0001) begin
+    tb_error($sformatf("IDCODE read %08h", captured[31:0]));
+  end
+  env.jtag.select(4'b1111);
+  env.jtag.dr_scan(8, packet_dr_t'(8'hA5), captured);
+  if (captured[7:0] !== 8'h4A) begin
+    tb_error($sformatf("BYPASS returned %02h for A5, expected 4A", captured[7:0]));
+  end
+  env.jtag.select(IrPacket);
+  env.tap_unlock();
+endtask
+
+function automatic mpsn_txn tap_make(host_op_e op, int ring, int node, logic [15:0] addr,
+                                     logic [31:0] data = 32'h0, logic [31:0] mask = 32'h0);
+  mpsn_txn t;
+  t      = env.make(op, ring, node, addr, data, mask);
+  t.host = HostTapId;
+  return t;
+endfunction
+
+// Requests of both hosts on one node, every op, with the model checking both
+task automatic tap_smoke();
+  mpsn_txn t;
+  t = tap_make(OpWrite, 1, 0, 16'(InstScratch) + 16'h20, unique_data());
+  env.tap_issue(t);
+  t = tap_make(OpRead, 1, 0, 16'(InstScratch) + 16'h20);
+  env.tap_issue(t);
+  t = tap_make(OpRmw, 1, 0, 16'(InstScratch) + 16'h21, 32'h00FF_0000, 32'h00FF_FF00);
+  env.tap_issue(t);
+  t = tap_make(OpRead, 1, 0, 16'h8011);
+  env.tap_issue(t);
+  t = tap_make(OpPoll, 1, 0, 16'(InstScratch) + 16'h20, 32'h0, 32'h0);
+  env.tap_issue(t);
+  env.tap_drain();
+endtask
+
+// Every op through the TAP, an invalid one included
+task automatic test_tap_ops();
+  mpsn_txn t;
+  init_controller();
+  tap_setup();
+  tap_smoke();
+  t = tap_make(OpReserve, 2, 3, 16'h0);
+  env.tap_issue(t);
+  env.tap_wait_done(t);
+  env.csr_expect(RegReserved + 8 * 2, 32'h8);
+  t = tap_make(OpRelease, 2, 3, 16'h0);
+  env.tap_issue(t);
+  env.tap_wait_done(t, 50000);
+  env.csr_expect(RegReserved + 8 * 2, 32'h0);
+  t = tap_make(OpInvalid, 1, 0, 16'h0);
+  t.allowed = 1 << CplUnsupported;
+  env.tap_issue(t);
+  env.tap_wait_done(t, 50000);
+  t = tap_make(OpRead, 1, 0, 16'(InstScratch) + 16'h20);
+  env.tap_issue(t);
+  env.tap_drain(50000);
+endtask
+
+// Bits of a register set by the OK rmws of one round
+typedef struct {
+  mpsn_txn     t;
+  int          bit_index;
+} rmw_entry_t;
+
+// Both hosts run read-modify-write on one register, each rmw on a bit of its
+// own, so the final value names exactly the rmws that were applied
+task automatic test_tap_rmw();
+  localparam int         Ring = 1;
+  localparam int         Node = 1;
+  localparam logic [15:0] Reg = 16'(InstScratch) + 16'h70;
+  mpsn_txn     t;
+  rmw_entry_t  entries [$];
+  int          rounds;
+  int          ok_count [2];
+  int          conflict_count [2];
+  init_controller();
+  tap_setup();
+  tap_smoke();
+  env.drain();
+  rounds = 4;
+  ok_count       = '{0, 0};
+  conflict_count = '{0, 0};
+  inst_ack_delay[Ring][Node] = 24;
+  for (int round = 0; round < rounds; round++) begin
+    int          log_start;
+    logic [31:0] expected;
+    logic [31:0] value;
+    bit          tap_done;
+    env.csr_write(RegRmwLimit, (round % 2 == 0) ? 32'd1 : 32'd4);
+    env.write(Ring, Node, Reg, 32'h0);
+    env.drain();
+    env.model.loose[Ring][Node] = 1'b1;
+    log_start = inst_log[Ring][Node].size();
+    entries.delete();
+    tap_done = 1'b0;
+
+    fork
+      begin
+        for (int i = 0; i < 12; i++) begin
+          rmw_entry_t e;
+          e.bit_index = 16 + i;
+          e.t = tap_make(OpRmw, Ring, Node, Reg, 32'h1 << e.bit_index, 32'h1 << e.bit_index);
+          e.t.allowed = CodeOk | (1 << CplConflict);
+          env.tap_issue(e.t);
+          entries.push_back(e);
+        end
+        env.tap_drain();
+        tap_done = 1'b1;
+      end
+      begin
+        for (int i = 0; i < 16; i++) begin
+          rmw_entry_t e;
+          while (env.tap_pending.size() == 0 && !tap_done) begin
+            @(posedge clk);
+          end
+          wait_cycles($urandom_range(0, 400));
+          e.bit_index = i;
+          e.t = env.make(OpRmw, Ring, Node, Reg, 32'h1 << i, 32'h1 << i);
+          e.t.allowed = CodeOk | (1 << CplConflict);
+          env.issue(e.t);
+          entries.push_back(e);
+          env.wait_done(e.t);
+        end
+        env.drain();
+      end
+    join
+
+    // Final value against the merge of the OK rmws
+    expected = 32'h0;
+    foreach (entries[i]) begin
+      int h;
+      h = entries[i].t.host == HostTapId;
+      if (entries[i].t.code == CplOk) begin
+        expected |= 32'h1 << entries[i].bit_index;
+        ok_count[h]++;
+      end else if (entries[i].t.code == CplConflict) begin
+        conflict_count[h]++;
+      end
+    end
+    rmw_log_check(Ring, Node, Reg[14:0], log_start, entries);
+    env.model.make_loose(Ring, Node);
+    env.model.loose[Ring][Node] = 1'b0;
+    begin
+      mpsn_txn r;
+      env.read_wait(Ring, Node, Reg, r);
+      value = r.cpl_data;
+    end
+    if (value !== expected) begin
+      tb_error($sformatf("round %0d: register holds %08h, the OK rmws merge to %08h", round,
+                         value, expected));
+    end
+  end
+  inst_ack_delay[Ring][Node] = -1;
+  $display("NOTE    rmw outcomes APB: OK %0d CONFLICT %0d, TAP: OK %0d CONFLICT %0d",
+           ok_count[0], conflict_count[0], ok_count[1], conflict_count[1]);
+  if (conflict_count[0] + conflict_count[1] == 0) begin
+    tb_note("no rmw ended CONFLICT, the hosts did not collide at RMW_LIMIT 1");
+  end
+  env.csr_write(RegRmwLimit, 32'd4);
+  random_traffic(4'b0010, 100, CodeOk);
+  env.drain();
+endtask
+
+// Instrument accesses of one round: every write is the second half of a
+// compare-and-write that kept every bit it found, and each OK rmw wrote once
+task automatic rmw_log_check(int r, int n, logic [14:0] addr, int start, rmw_entry_t entries [$]);
+  int writes_of [32];
+  int writes;
+  for (int b = 0; b < 32; b++) begin
+    writes_of[b] = 0;
+  end
+  writes = 0;
+  for (int i = start; i < inst_log[r][n].size(); i++) begin
+    inst_access_t a;
+    inst_access_t prior;
+    logic [31:0]  added;
+    a = inst_log[r][n][i];
+    if (!a.write) begin
+      continue;
+    end
+    writes++;
+    if (a.addr != addr) begin
+      tb_error($sformatf("write to %04h during the rmw round", a.addr));
+      continue;
+    end
+    prior  = inst_log[r][n][i-1];
+    if (prior.write || prior.addr != addr || prior.data != a.prev) begin
+      tb_error($sformatf("write %08h at %0d does not follow a read of the value it replaced", a.data,
+                         a.at));
+    end
+    if ((a.data & a.prev) != a.prev) begin
+      tb_error($sformatf("compare-and-write overwrote %08h with %08h", a.prev, a.data));
+    end
+    added = a.data & ~a.prev;
+    if ($countones(added) != 1) begin
+      tb_error($sformatf("compare-and-write changed %08h to %08h", a.prev, a.data));
+    end
+    for (int b = 0; b < 32; b++) begin
+      if (added[b]) begin
+        writes_of[b]++;
+      end
+    end
+  end
+  foreach (entries[i]) begin
+    int b;
+    b = entries[i].bit_index;
+    if (entries[i].t.code == CplOk) begin
+      if (writes_of[b] != 1) begin
+        tb_error($sformatf("OK rmw of bit %0d (%s) wrote %0d times", b, entries[i].t.describe(),
+                           writes_of[b]));
+      end
+      if (!entries[i].t.has_data || !entries[i].t.cpl_data[b]) begin
+        tb_error($sformatf("OK rmw of bit %0d returned %08h", b, entries[i].t.cpl_data));
+      end
+    end else if (writes_of[b] != 0) begin
+      tb_error($sformatf("rmw of bit %0d ended %s but wrote", b, code_name(entries[i].t.code)));
+    end
+  end
+endtask
+
+// Outcome of TAP requests dropped by a TAP reset is open
+task automatic tap_forget_session();
+  int key;
+  if (env.tap_pending.first(key)) begin
+    do begin
+      mpsn_txn t;
+      t = env.tap_pending[key];
+      if (t.op == OpWrite) begin
+        env.model.add_maybe(t.ring, t.node, 1'b1, t.addr[14:0], t.data);
+        env.model.loose_reg(t.ring, t.node, t.addr[14:0]);
+      end else if (t.op inside {OpRead, OpPoll}) begin
+        env.model.add_maybe(t.ring, t.node, 1'b0, t.addr[14:0], 32'h0);
+      end else if (t.op == OpRmw) begin
+        env.model.make_loose(t.ring, t.node);
+        env.model.loose[t.ring][t.node] = 1'b0;
+      end
+    end while (env.tap_pending.next(key));
+  end
+  env.tap_pending.delete();
+  for (int r = 0; r < NumRings; r++) begin
+    for (int n = 0; n < MaxNodes; n++) begin
+      env.tap_order[r][n].delete();
+    end
+  end
+endtask
+
+task automatic test_tap_reset();
+  mpsn_txn     t;
+  mpsn_txn     held [$];
+  packet_dr_t  captured;
+  packet_dr_t  stray;
+  logic [31:0] stray_data;
+  bit          ok;
+  init_controller();
+  env.model.clean = 1'b0;
+  tap_setup();
+
+  // A TAP reservation that the reset must release
+  t = tap_make(OpReserve, 3, 2, 16'h0);
+  env.tap_issue(t);
+  env.tap_wait_done(t);
+  env.csr_expect(RegReserved + 8 * 3, 32'h4);
+  env.write(3, 2, 16'(InstScratch), unique_data(), 1 << CplReserved);
+  env.drain();
+
+  // ---------------------------------------------------------------------------
+  // TAP reset alone, APB traffic on ring 0 and TAP requests in flight
+  // ---------------------------------------------------------------------------
+  inst_ack_delay[2][0] = 500;
+  fork
+    begin
+      random_traffic(4'b0001, 300, CodeOk, 12);
+      env.drain();
+    end
+    begin
+      t = tap_make(OpWrite, 2, 0, 16'(InstScratch) + 16'h22, unique_data());
+      env.tap_issue(t);
+      t = tap_make(OpRead, 2, 1, 16'(InstScratch) + 16'h22);
+      env.tap_issue(t);
+      t = tap_make(OpWrite, 2, 0, 16'(InstScratch) + 16'h23, unique_data());
+      env.tap_issue(t);
+
+      // A request shifted in up to Exit1-DR when the reset arrives. The next
+      // TCK edge, with TMS high, would be Update-DR if the reset were missed.
+      stray_data = unique_data();
+      stray = env.tap_request_bits(tap_make(OpWrite, 3, 3, 16'(InstScratch) + 16'h24, stray_data));
+      env.tap_lock();
+      env.jtag.dr_shift(PacketLen, stray, captured);
+      env.tap_capture(captured);
+      @(negedge tck);
+      jtag_if.trst_n = 1'b0;
+      tb_note($sformatf("TAP reset with %0d TAP requests in flight", env.tap_pending.size()));
+      repeat (3) @(negedge tck);
+      jtag_if.trst_n = 1'b1;
+      env.jtag.ir = IrIdcode;
+      tap_forget_session();
+      env.tap_next_ticket = 0;
+
+      // Update-DR state reached from the first TCK edge after the release:
+      // TMS high keeps Test-Logic-Reset, then a request scan follows at once
+      env.jtag.dr_update();
+      env.tap_unlock();
+      inst_ack_delay[2][0] = -1;
+      t = tap_make(OpRead, 3, 1, 16'(InstScratch) + 16'h25);
+      env.tap_issue(t);
+      if (t.ticket != 0) begin
+        tb_error($sformatf("first request after the TAP reset took ticket %0d", t.ticket));
+      end
+      env.tap_wait_done(t);
+      t = tap_make(OpWrite, 3, 1, 16'(InstScratch) + 16'h25, unique_data());
+      env.tap_issue(t);
+      env.tap_drain();
+    end
+  join
+  for (int i = 0; i < inst_log[3][3].size(); i++) begin
+    if (inst_log[3][3][i].write && inst_log[3][3][i].data == stray_data) begin
+      tb_error("a request shifted before the TAP reset was applied after it");
+    end
+  end
+
+  // Reservation released once the old session has completed
+  wait_cycles(4000);
+  env.csr_expect(RegReserved + 8 * 3, 32'h0);
+  env.write(3, 2, 16'(InstScratch), unique_data());
+  env.drain();
+
+  // ---------------------------------------------------------------------------
+  // Core reset with TAP requests in flight
+  // ---------------------------------------------------------------------------
+  inst_ack_delay[2][0] = 500;
+  held.delete();
+  t = tap_make(OpWrite, 2, 0, 16'(InstScratch) + 16'h26, unique_data());
+  t.allowed = CodeOk | (1 << CplCoreReset);
+  env.tap_issue(t);
+  held.push_back(t);
+  t = tap_make(OpRead, 2, 0, 16'(InstScratch) + 16'h26);
+  t.allowed = CodeOk | (1 << CplCoreReset);
+  env.tap_issue(t);
+  held.push_back(t);
+  t = tap_make(OpPoll, 2, 1, 16'(InstScratch) + 16'h27, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+  t.poll_interval = 2;
+  t.poll_timeout  = 2000;
+  t.allowed       = 1 << CplCoreReset;
+  env.tap_issue(t);
+  held.push_back(t);
+  wait_cycles(200);
+
+  @(posedge clk);
+  core_rst_hold = 1'b1;
+  tb_note($sformatf("core reset with %0d TAP requests in flight", env.tap_pending.size()));
+  env.tap_core_reset_seen = 1'b0;
+
+  // A request offered while the core is in reset is refused
+  t = tap_make(OpWrite, 2, 2, 16'(InstScratch) + 16'h28, unique_data());
+  env.tap_try(t, ok);
+  if (ok) begin
+    tb_error("TAP request accepted while the core is in reset");
+  end
+  if (!env.tap_core_reset_seen) begin
+    tb_error("PACKET capture never showed core_reset during the core reset");
+  end
+  wait_cycles(200);
+  forget_pending();
+  env.model.reset_controller();
+  env.desc_last.delete();
+  core_rst_hold     = 1'b0;
+  env.apb.reset_end = cycle;
+  env.reset_bcast_tracking(cycle);
+  inst_ack_delay[2][0] = -1;
+  env.tap_drain();
+  foreach (held[i]) begin
+    tb_note($sformatf("held TAP request %s ended %s", held[i].describe(),
+                      code_name(held[i].code)));
+  end
+  if (held[2].done && held[2].code != CplCoreReset) begin
+    tb_error("poll held in the core did not end CORE_RESET");
+  end
+  env.csr_write(RegNodeCount, {8'(Nodes3), 8'(Nodes2), 8'(Nodes1), 8'(Nodes0)});
+  wait_rings_sync(40000);
+  wait_cycles(4000);
+  env.model.make_loose(2, 0);
+  env.model.loose[2][0] = 1'b0;
+  t = tap_make(OpWrite, 2, 0, 16'(InstScratch) + 16'h29, unique_data());
+  env.tap_issue(t);
+  t = tap_make(OpRead, 2, 0, 16'(InstScratch) + 16'h29);
+  env.tap_issue(t);
+  env.tap_drain();
+  random_traffic(4'hF, 100, CodeOk);
+  env.drain();
+endtask
+
+// =============================================================================
+// Sequencer
+// =============================================================================
+
+typedef struct {
+  host_op_e    op;
+  int          ring;
+  int          node;
+  logic [15:0] addr;
+  logic [31:0] data;
+  logic [31:0] mask;
+  int          interval;
+  int          timeout;
+  bit          fence;
+  bit          on_timeout;
+  int          skip;
+} seq_entry_t;
+
+function automatic seq_entry_t seq_entry(host_op_e op, int ring, int node, logic [15:0] addr,
+                                         logic [31:0] data = 32'h0, logic [31:0] mask = 32'h0);
+  seq_entry_t e;
+  e.op         = op;
+  e.ring       = ring;
+  e.node       = node;
+  e.addr       = addr;
+  e.data       = data;
+  e.mask       = mask;
+  e.interval   = 1;
+  e.timeout    = 6;
+  e.fence      = 1'b0;
+  e.on_timeout = 1'b0;
+  e.skip       = 0;
+  return e;
+endfunction
+
+function automatic seq_entry_t seq_poll(int ring, int node, logic [15:0] addr, logic [31:0] data,
+                                        int skip, bit on_timeout, int timeout = 6);
+  seq_entry_t e;
+  e            = seq_entry(OpPoll, ring, node, addr, data, 32'hFFFF_FFFF);
+  e.fence      = skip > 0;
+  e.skip       = skip;
+  e.on_timeout = on_timeout;
+  e.timeout    = timeout;
+  return e;
+endfunction
+
+task automatic seq_load(int first, seq_entry_t list [$]);
+  foreach (list[i]) begin
+    logic [31:0] words [5];
+    words[0] = {6'h0, list[i].on_timeout, list[i].fence, 1'b0, 7'h0, 2'b00, 6'(list[i].node),
+                2'b00, 2'(list[i].ring), 1'b0, 3'(list[i].op)};
+    words[1] = {7'h0, 9'(list[i].skip), list[i].addr};
+    words[2] = list[i].data;
+    words[3] = list[i].mask;
+    words[4] = {16'(list[i].timeout), 16'(list[i].interval)};
+    env.seq_store(first + i, words);
+  end
+endtask
+
+// A sweep of writes, reads and fenced polls with skips, predicted entry by
+// entry from the register values the list itself writes
+task automatic test_seq_sweep();
+  seq_entry_t      list [$];
+  int              expect_code [int];
+  logic [31:0]     expect_data [int];
+  logic [31:0]     value [string];
+  int              order [$];
+  int              last_of_node [string];
+  int              index;
+  longint unsigned start;
+  logic [31:0]     status;
+  logic [31:0]     poison [4];
+  init_controller();
+  env.csr_write(RegTickDiv, 32'd100);
+  for (int i = 0; i < 4; i++) begin
+    poison[i] = 32'hDEAD_0000 | 32'(i);
+  end
+
+  list.push_back(seq_entry(OpWrite, 1, 0, 16'(InstScratch) + 16'h80, unique_data()));
+  list.push_back(seq_entry(OpWrite, 1, 1, 16'(InstScratch) + 16'h80, unique_data()));
+  list.push_back(seq_entry(OpWrite, 1, 2, 16'(InstScratch) + 16'h81, unique_data()));
+  list.push_back(seq_entry(OpRead, 1, 0, 16'(InstScratch) + 16'h80));
+  list.push_back(seq_poll(1, 0, 16'(InstScratch) + 16'h80, list[0].data, 2, 1'b0));
+  list.push_back(seq_entry(OpWrite, 1, 3, 16'(InstScratch) + 16'h82, poison[0]));
+  list.push_back(seq_entry(OpWrite, 1, 0, 16'(InstScratch) + 16'h80, poison[1]));
+  list.push_back(seq_entry(OpWrite, 1, 3, 16'(InstScratch) + 16'h82, unique_data()));
+  list.push_back(seq_poll(1, 1, 16'(InstScratch) + 16'h80, ~list[1].data, 2, 1'b1));
+  list.push_back(seq_entry(OpWrite, 1, 1, 16'(InstScratch) + 16'h80, poison[2]));
+  list.push_back(seq_entry(OpWrite, 1, 2, 16'(InstScratch) + 16'h81, poison[3]));
+  list.push_back(seq_poll(1, 2, 16'(InstScratch) + 16'h81, list[2].data, 1, 1'b1));
+  list.push_back(seq_entry(OpWrite, 1, 2, 16'(InstScratch) + 16'h81, unique_data()));
+  list.push_back(seq_poll(1, 3, 16'(InstScratch) + 16'h82, ~list[7].data, 1, 1'b0, 4));
+  list.push_back(seq_entry(OpWrite, 1, 3, 16'(InstScratch) + 16'h83, unique_data()));
+  list.push_back(seq_entry(OpWrite, 1, 0, 16'(InstScratch) + 16'h84, unique_data()));
+  list[15].fence = 1'b1;
+  list.push_back(seq_entry(OpRead, 1, 1, 16'(InstScratch) + 16'h80));
+  list.push_back(seq_entry(OpWrite, 0, 1, 16'(InstScratch) + 16'h85, unique_data()));
+  list.push_back(seq_poll(1, 2, 16'(InstScratch) + 16'h81, list[12].data, 3, 1'b0));
+  list.push_back(seq_entry(OpWrite, 1, 0, 16'(InstScratch) + 16'h86, poison[0]));
+  list.push_back(seq_entry(OpWrite, 0, 1, 16'(InstScratch) + 16'h86, poison[1]));
+  list.push_back(seq_entry(OpWrite, 1, 3, 16'(InstScratch) + 16'h86, poison[2]));
+  list.push_back(seq_entry(OpRead, 1, 2, 16'(InstScratch) + 16'h81));
+  list.push_back(seq_entry(OpRead, 0, 1, 16'(InstScratch) + 16'h85));
+  list.push_back(seq_entry(OpWrite, 1, 3, 16'(InstScratch) + 16'h83, unique_data()));
+
+  // Prediction: registers start at their scratch values
+  index = 0;
+  while (index < list.size()) begin
+    seq_entry_t  e;
+    string       key;
+    logic [31:0] now;
+    e   = list[index];
+    key = $sformatf("%0d.%0d.%0h", e.ring, e.node, e.addr);
+    now = value.exists(key) ? value[key]
+        : inst_scratch_init(e.ring, e.node, int'(e.addr) - int'(InstScratch));
+    expect_data[index] = 32'h0;
+    case (e.op)
+      OpWrite: begin
+        expect_code[index] = CplOk;
+        value[key]         = e.data;
+      end
+      OpRead: begin
+        expect_code[index] = CplOk;
+        expect_data[index] = now;
+      end
+      default: begin
+        expect_code[index] = ((now & e.mask) == (e.data & e.mask)) ? CplOk : CplPollTimeout;
+        expect_data[index] = now;
+      end
+    endcase
+    if (e.op == OpPoll && e.skip > 0
+        && ((expect_code[index] == CplOk && !e.on_timeout)
+            || (expect_code[index] == CplPollTimeout && e.on_timeout))) begin
+      index += e.skip;
+    end
+    index++;
+  end
+
+  seq_load(0, list);
+  env.csr_write(RegSeqRange, {7'h0, 9'(list.size() - 1), 7'h0, 9'h0});
+  env.csr_write(RegIrqStatus, 32'h400);
+  env.csr_write(RegSeqCtrl, 32'h1);
+
+  // Completions, checked against the prediction and the instrument log
+  start = cycle;
+  while (order.size() < expect_code.size() && cycle - start < 200000) begin
+    bit          got;
+    int          code;
+    int          ring;
+    bit          has_data;
+    logic [31:0] data;
+    env.seq_pop(got, index, code, ring, has_data, data);
+    if (!got) begin
+      continue;
+    end
+    order.push_back(index);
+    if (!expect_code.exists(index)) begin
+      tb_error($sformatf("sequencer completed entry %0d, which the list skips", index));
+      continue;
+    end
+    begin
+      mpsn_txn     t;
+      seq_entry_t  e;
+      string       key;
+      string       msg;
+      e        = list[index];
+      t        = env.make(e.op, e.ring, e.node, e.addr, e.data, e.mask);
+      t.host   = HostSeqId;
+      t.ticket = index;
+      t.done   = 1'b1;
+      t.code   = code;
+      t.has_data = has_data;
+      t.cpl_data = data;
+      t.cpl_at   = cycle;
+      t.allowed  = 1 << expect_code[index];
+      if (ring != e.ring) begin
+        tb_error($sformatf("entry %0d completed on ring %0d", index, ring));
+      end
+      if (e.op != OpWrite && data != expect_data[index]) begin
+        tb_error($sformatf("entry %0d returned %08h, predicted %08h", index, data,
+                           expect_data[index]));
+      end
+      msg = env.model.check(t);
+      if (msg != "") begin
+        tb_error($sformatf("entry %0d %s code %s: %s", index, t.describe(), code_name(code), msg));
+      end
+      key = $sformatf("%0d.%0d", e.ring, e.node);
+      if (last_of_node.exists(key) && last_of_node[key] > index) begin
+        tb_error($sformatf("entry %0d completed after entry %0d of the same node", index,
+                           last_of_node[key]));
+      end
+      last_of_node[key] = index;
+    end
+  end
+  if (order.size() != expect_code.size()) begin
+    tb_error($sformatf("%0d of %0d sequencer completions arrived", order.size(),
+                       expect_code.size()));
+  end
+
+  // Fences: earlier entries first, and nothing after a skip poll before it
+  foreach (order[i]) begin
+    seq_entry_t e;
+    e = list[order[i]];
+    if (!e.fence) begin
+      continue;
+    end
+    for (int j = 0; j < order.size(); j++) begin
+      if (j > i && order[j] < order[i]) begin
+        tb_error($sformatf("entry %0d completed after the fenced entry %0d", order[j], order[i]));
+      end
+      if (e.skip > 0 && j < i && order[j] > order[i]) begin
+        tb_error($sformatf("entry %0d completed before the skip poll %0d", order[j], order[i]));
+      end
+    end
+  end
+  $display("NOTE    sequencer completion order: %p", order);
+
+  // The list ends done with its interrupt cause
+  start = cycle;
+  do begin
+    env.csr_read(RegSeqStatus, status);
+  end while (!status[3] && cycle - start < 20000);
+  if (!status[3] || status[0] || status[4]) begin
+    tb_error($sformatf("SEQ_STATUS %08h after the list, expected done", status));
+  end
+  env.csr_expect(RegIrqStatus, 32'h400, 32'h400);
+  env.csr_expect(RegSeqCqLevel, 32'h0, 32'h01FF_03FF);
+  for (int r = 0; r < 2; r++) begin
+    for (int n = 0; n < ring_nodes[r]; n++) begin
+      for (int i = 0; i < inst_log[r][n].size(); i++) begin
+        if (inst_log[r][n][i].write && inst_log[r][n][i].data[31:16] == 16'hDEAD) begin
+          tb_error($sformatf("skipped entry applied at node %0d.%0d: %08h", r, n,
+                             inst_log[r][n][i].data));
+        end
+      end
+    end
+  end
+  env.csr_write(RegTickDiv, 32'd450);
+  random_traffic(4'b0011, 100, CodeOk);
+  env.drain();
+endtask
+
+// =============================================================================
+// Poll timeout: not before the programmed time, at most one interval after
+// =============================================================================
+
+task automatic test_poll_timeout();
+  int cases_div      [5] = '{450, 450, 37, 1000, 3};
+  int cases_timeout  [5] = '{8, 5, 40, 3, 300};
+  int cases_interval [5] = '{1, 3, 7, 2, 50};
+  init_controller();
+  env.write(0, 0, 16'(InstScratch) + 16'h41, 32'h0);
+  env.drain();
+  foreach (cases_div[c]) begin
+    mpsn_txn         t;
+    logic [31:0]     level;
+    longint unsigned seen;
+    longint unsigned first_tx;
+    longint unsigned programmed;
+    longint unsigned interval;
+    longint signed   early;
+    longint signed   late;
+    bit              got;
+    env.csr_write(RegTickDiv, 32'(cases_div[c]));
+    t = env.make(OpPoll, 0, 0, 16'(InstScratch) + 16'h41, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+    t.poll_interval = cases_interval[c];
+    t.poll_timeout  = cases_timeout[c];
+    t.allowed       = 1 << CplPollTimeout;
+    env.issue(t);
+
+    // Nothing else on the bus, so the level is seen within one read
+    do begin
+      env.csr_read(RegCplLevel, level);
+    end while (level[6:0] == 0 && cycle - t.push_at < 2000000);
+    seen = cycle;
+    env.pop_completion(got);
+    first_tx = 0;
+    for (int i = 0; i < tx_req[0][0].size(); i++) begin
+      if (tx_req[0][0][i].at >= t.push_at && tx_req[0][0][i].hdr.op == PktRead
+          && tx_req[0][0][i].hdr.host == HostApb) begin
+        first_tx = tx_req[0][0][i].at;
+        break;
+      end
+    end
+    programmed = longint'(cases_timeout[c]) * cases_div[c];
+    interval   = longint'(cases_interval[c]) * cases_div[c];
+    early      = longint'(seen - t.push_at) - longint'(programmed);
+    late       = longint'(seen - first_tx) - longint'(programmed);
+    $display("NOTE    poll timeout TICK_DIV %0d, %0d ticks, interval %0d: completion seen %0d cycles after the push, %0d after the first read, programmed %0d, error %0d cycles (%0.2f ticks)",
+             cases_div[c], cases_timeout[c], cases_interval[c], seen - t.push_at,
+             seen - first_tx, programmed, late, real'(late) / cases_div[c]);
+    if (!t.done || t.code != CplPollTimeout || first_tx == 0) begin
+      tb_error($sformatf("case %0d: poll did not end POLL_TIMEOUT after a read", c));
+      continue;
+    end
+    if (early < 0) begin
+      tb_error($sformatf("case %0d: POLL_TIMEOUT %0d cycles before the programmed %0d", c, -early,
+                         programmed));
+    end
+
+    // Completion presented within 32 cycles, seen within one status read
+    if (late > longint'(interval) + 32 + 4) begin
+      tb_error($sformatf("case %0d: POLL_TIMEOUT %0d cycles after the programmed time, interval %0d",
+                         c, late, interval));
+    end
+    if (late > longint'(cases_div[c]) + 32 + 4) begin
+      tb_error($sformatf("case %0d: POLL_TIMEOUT %0d cycles after the programmed time, more than one tick",
+                         c, late));
+    end
+  end
+  env.csr_write(RegTickDiv, 32'd450);
+  env.drain();
+endtask
+
+// =============================================================================
+// Counterexamples of the protocol model
+// =============================================================================
+
+// No request leaves the controller before QUARANTINE_TIME after a reset
+function automatic void check_quiet_after_reset(longint unsigned release_at, int quarantine);
+  for (int r = 0; r < NumRings; r++) begin
+    for (int n = 0; n < ring_nodes[r]; n++) begin
+      for (int i = 0; i < tx_req[r][n].size(); i++) begin
+        if (tx_req[r][n][i].at >= release_at && tx_req[r][n][i].at < release_at + quarantine) begin
+          tb_error($sformatf("request %s sent %0d cycles after the core reset, QUARANTINE_TIME %0d",
+                             hdr_str(tx_req[r][n][i].hdr), tx_req[r][n][i].at - release_at,
+                             quarantine));
+          return;
+        end
+      end
+    end
+    for (int i = 0; i < tx_bc[r].size(); i++) begin
+      if (tx_bc[r][i].at >= release_at && tx_bc[r][i].at < release_at + quarantine) begin
+        tb_error("broadcast sent before QUARANTINE_TIME after the core reset");
+        return;
+      end
+    end
+  end
+endfunction
+
+task automatic core_reset_pulse(int length, output longint unsigned release_at);
+  core_rst_hold = 1'b1;
+  wait_cycles(length);
+  forget_held();
+  env.model.reset_controller();
+  env.desc_last.delete();
+  core_rst_hold     = 1'b0;
+  release_at        = cycle;
+  env.apb.reset_end = cycle;
+  env.reset_bcast_tracking(cycle);
+endtask
+
+// Requests lost with the controller: a write may still be applied once
+task automatic forget_held();
+  int key;
+  if (env.pending.first(key)) begin
+    do begin
+      mpsn_txn t;
+      t = env.pending[key];
+      if (t.op == OpWrite) begin
+        env.model.add_maybe(t.ring, t.node, 1'b1, t.addr[14:0], t.data);
+        env.model.loose_reg(t.ring, t.node, t.addr[14:0]);
+      end else if (t.op inside {OpRead, OpPoll}) begin
+        env.model.add_maybe(t.ring, t.node, 1'b0, t.addr[14:0], 32'h0);
+      end else if (t.op == OpRmw) begin
+        env.model.make_loose(t.ring, t.node);
+        env.model.loose[t.ring][t.node] = 1'b0;
+      end
+    end while (env.pending.next(key));
+  end
+  env.pending.delete();
+  for (int r = 0; r < NumRings; r++) begin
+    for (int n = 0; n < MaxNodes; n++) begin
+      env.node_order[r][n].delete();
+    end
+  end
+endtask
+
+task automatic wait_request(int r, int n, int op, longint unsigned since, int limit = 20000);
+  longint unsigned start;
+  start = cycle;
+  forever begin
+    for (int i = 0; i < tx_req[r][n].size(); i++) begin
+      if (tx_req[r][n][i].at >= since && int'(tx_req[r][n][i].hdr.op) == op
+          && tx_req[r][n][i].hdr.host == HostApb) begin
+        return;
+      end
+    end
+    if (cycle - start > limit) begin
+      tb_error($sformatf("no request of op %0d to node %0d.%0d seen", op, r, n));
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// M-1: core reset while a request or a sync op is on the ring or queued in
+// a node, then traffic: every write after the reset is applied exactly once
+task automatic test_m1_core_reset();
+  longint unsigned release_at;
+  init_controller();
+  env.model.clean = 1'b0;
+  random_traffic(4'b0001, 60, CodeOk);
+  env.drain();
+  for (int round = 0; round < 3; round++) begin
+    mpsn_txn         t;
+    mpsn_txn         r;
+    longint unsigned since;
+    logic [31:0]     after_data;
+    int              node;
+    int              applied;
+    logic [15:0]     addr;
+    node = round + 1;
+    addr = 16'(InstScratch) + 16'h30 + 16'(round);
+    if (round == 0) begin
+      inst_ack_delay[0][node] = 300;
+    end
+    if (round == 1) begin
+      core_reset_pulse(30, release_at);
+      env.csr_write(RegNodeCount, {8'(Nodes3), 8'(Nodes2), 8'(Nodes1), 8'(Nodes0)});
+      wait_rings_sync(40000);
+    end
+    since = cycle;
+    t = env.make(OpWrite, 0, node, addr, unique_data());
+    t.allowed = CodesAny;
+    env.issue(t, 1'b1);
+    case (round)
+      0: begin
+        // The write waits in the node on a slow instrument
+        wait_request(0, node, int'(PktWrite), since);
+        wait_cycles(40);
+        core_reset_pulse(30, release_at);
+      end
+      1: begin
+        // The sync op of a pair left unsynchronized by the last reset
+        wait_request(0, node, int'(PktSync), since);
+        core_reset_pulse(3, release_at);
+      end
+      default: begin
+        wait_request(0, node, int'(PktWrite), since);
+        core_reset_pulse(3, release_at);
+      end
+    endcase
+    tb_note($sformatf("round %0d: core reset released", round));
+    inst_ack_delay[0][node] = -1;
+    env.csr_write(RegNodeCount, {8'(Nodes3), 8'(Nodes2), 8'(Nodes1), 8'(Nodes0)});
+
+    // Traffic at once to the same node and register
+    after_data = unique_data();
+    env.write(0, node, addr, after_data);
+    env.write(0, node, addr + 16'h1, unique_data());
+    env.read_wait(0, node, addr, r);
+    if (r.done && r.cpl_data != after_data) begin
+      tb_error($sformatf("round %0d: register reads %08h after the write of %08h", round,
+                         r.cpl_data, after_data));
+    end
+    random_traffic(4'b0001, 40, CodeOk);
+    env.drain();
+    check_quiet_after_reset(release_at, 32'h1000);
+    applied = 0;
+    for (int i = 0; i < inst_log[0][node].size(); i++) begin
+      if (inst_log[0][node][i].write && inst_log[0][node][i].data == after_data) begin
+        applied++;
+      end
+    end
+    if (applied != 1) begin
+      tb_error($sformatf("round %0d: write after the reset applied %0d times", round, applied));
+    end
+  end
+endtask
+
+// M-2: a node reset clears its broadcast record, then the first attempt of a
+// broadcast is corrupted before that node. The retry finds no record there.
+task automatic test_m2_bcast_reset();
+  localparam int Ring  = 3;
+  localparam int Group = 5;
+  mpsn_txn         t;
+  logic [31:0]     map;
+  logic [31:0]     data;
+  longint unsigned first_tx;
+  int unsigned     corrupted;
+  init_controller();
+  env.model.clean = 1'b0;
+  env.csr_write(RegAttempt, 32'd3000);
+  for (int n = 0; n < ring_nodes[Ring]; n++) begin
+    env.write(Ring, n, 16'h8001, 32'h1 << Group);
+  end
+  env.drain();
+  t = env.make(OpBroadcast, Ring, Group, 16'(InstScratch) + 16'h60, unique_data());
+  t.ack_expected = ring_nodes[Ring];
+  env.issue(t);
+  env.wait_done(t);
+
+  // Ring-side reset of node 2, then its group membership back
+  node_rst_hold[Ring][2] = 1'b1;
+  wait_cycles(50);
+  env.model.reset_node_regs(Ring, 2);
+  node_rst_hold[Ring][2] = 1'b0;
+  wait_cycles(300);
+  env.write(Ring, 2, 16'h8001, 32'h1 << Group);
+  env.drain();
+
+  // First attempt corrupted in its payload on the link into node 2
+  corrupted = link_corrupted[Ring][2];
+  link_ctl[Ring][2].corrupt_kind   = int'(KindBroadcast);
+  link_ctl[Ring][2].corrupt_node   = Group;
+  link_ctl[Ring][2].corrupt_offset = 9;
+  link_ctl[Ring][2].corrupt_cmd++;
+  data = unique_data();
+  t = env.make(OpBroadcast, Ring, Group, 16'(InstScratch) + 16'h61, data);
+  t.ack_expected = ring_nodes[Ring];
+  t.allowed      = CodeOk | (1 << CplPartial);
+  env.issue(t);
+  env.wait_done(t);
+  if (link_corrupted[Ring][2] == corrupted) begin
+    tb_error("the broadcast was not corrupted, the case was not reached");
+  end
+  env.csr_read(RegBcastMap + 8 * Ring, map);
+  first_tx = 0;
+  for (int i = 0; i < tx_bc[Ring].size(); i++) begin
+    if (tx_bc[Ring][i].at >= t.push_at && tx_bc[Ring][i].hdr.host == HostApb) begin
+      first_tx = tx_bc[Ring][i].at;
+      break;
+    end
+  end
+  tb_note($sformatf("broadcast after the node reset ended %s, %0d acknowledgements, BCAST_MAP %08h, %0d cycles after its first packet",
+                    code_name(t.code), t.cpl_data, map, t.cpl_at - first_tx));
+  if (t.cpl_data != $countones(map)) begin
+    tb_error($sformatf("broadcast counted %0d acknowledgements, BCAST_MAP %08h", t.cpl_data, map));
+  end
+  for (int n = 0; n < ring_nodes[Ring]; n++) begin
+    int applied;
+    applied = 0;
+    for (int i = 0; i < inst_log[Ring][n].size(); i++) begin
+      if (inst_log[Ring][n][i].write && inst_log[Ring][n][i].data == data) begin
+        applied++;
+      end
+    end
+    if (map[n] && applied != 1) begin
+      tb_error($sformatf("node %0d acknowledged OK but applied the broadcast %0d times", n, applied));
+    end
+    if (t.code == CplOk && applied != 1) begin
+      tb_error($sformatf("broadcast ended OK, node %0d applied it %0d times", n, applied));
+    end
+    if (applied > 1) begin
+      tb_error($sformatf("node %0d applied the broadcast %0d times", n, applied));
+    end
+  end
+  for (int i = 0; i < rx_fin[Ring][2].size(); i++) begin
+    if (rx_fin[Ring][2][i].at >= first_tx && rx_fin[Ring][2][i].hdr.host == HostApb
+        && rx_fin[Ring][2][i].hdr.addr == 16'(InstScratch) + 16'h61) begin
+      tb_note($sformatf("node 2 acknowledgement at %0d: %s, node code %0d",
+                        rx_fin[Ring][2][i].at, hdr_str(rx_fin[Ring][2][i].hdr),
+                        rx_fin[Ring][2][i].plain[62:59]));
+    end
+  end
+  if (t.code == CplPartial && t.cpl_at - first_tx > 2 * 3000 + 1000) begin
+    tb_error($sformatf("PARTIAL %0d cycles after the first packet, not at the refused acknowledgement",
+                       t.cpl_at - first_tx));
+  end
+
+  // The next broadcast follows a synchronization of every node
+  data = unique_data();
+  t = env.make(OpBroadcast, Ring, Group, 16'(InstScratch) + 16'h62, data);
+  t.ack_expected = ring_nodes[Ring];
+  env.issue(t);
+  env.wait_done(t);
+  env.csr_expect(RegBcastMap + 8 * Ring, 32'((64'h1 << ring_nodes[Ring]) - 1));
+  env.csr_write(RegAttempt, 32'h1000);
+  for (int n = 0; n < ring_nodes[Ring]; n++) begin
+    env.read(Ring, n, 16'(InstScratch) + 16'h62);
+  end
+  env.drain();
+endtask
+
+// Host-0 broadcasts past one sequence number cycle, each checked for the
+// synchronization of every node after 64 of them
+task automatic test_bcast_sync();
+  localparam int Ring  = 1;
+  localparam int Group = 4;
+  mpsn_txn t;
+  init_controller();
+  for (int n = 0; n < ring_nodes[Ring]; n++) begin
+    env.write(Ring, n, 16'h8001, 32'h1 << Group);
+  end
+  env.drain();
+  for (int i = 0; i < 140; i++) begin
+    t = env.make(OpBroadcast, Ring, Group, 16'(InstScratch) + 16'(i % 8), unique_data());
+    t.ack_expected = ring_nodes[Ring];
+    env.issue(t);
+    env.wait_done(t);
+    if (i % 16 == 0) begin
+      env.read(Ring, i % ring_nodes[Ring], 16'(InstScratch) + 16'(i % 8));
+    end
+  end
+  env.drain();
+  $display("NOTE    ring %0d: %0d full synchronizations seen before 140 broadcasts", Ring,
+           env.bc_resyncs[Ring]);
+  if (env.bc_resyncs[Ring] < 3) begin
+    tb_error($sformatf("%0d synchronizations of the ring over 140 broadcasts, at least 3 needed",
+                       env.bc_resyncs[Ring]));
+  end
+endtask
+
+// M-6: a write refused while the bridge is stalled, whose answer is lost, is
+// answered again from the cache and never applied later
+task automatic test_m6_refusal();
+  mpsn_txn     t;
+  mpsn_txn     b;
+  logic [31:0] words [5];
+  logic [31:0] refused_data [2];
+  int unsigned corrupted;
+  bit          got;
+  int          index;
+  int          code;
+  int          ring;
+  bit          has_data;
+  logic [31:0] data;
+  init_controller();
+  env.model.clean = 1'b0;
+  tap_setup();
+  env.csr_write(RegAttempt, 32'd12000);
+
+  // Pairs synchronized first, so the refused write is the first answer
+  env.read(0, 2, 16'(InstScratch));
+  env.read(0, 3, 16'(InstScratch));
+  env.drain();
+  t = tap_make(OpRead, 0, 3, 16'(InstScratch) + 16'h1);
+  env.tap_issue(t);
+  env.tap_drain();
+
+  // ---------------------------------------------------------------------------
+  // Host 2 holds the bridge of node 0.2, host 0 is refused
+  // ---------------------------------------------------------------------------
+  inst_ack_delay[0][2] = 2000;
+  words[0] = {16'h0, 2'b00, 6'd2, 2'b00, 2'd0, 1'b0, 3'(OpWrite)};
+  words[1] = {16'h0, 16'(InstScratch) + 16'h30};
+  words[2] = unique_data();
+  words[3] = 32'h0;
+  words[4] = 32'h0;
+  env.seq_store(0, words);
+  env.csr_write(RegSeqRange, 32'h0);
+  env.csr_write(RegSeqCtrl, 32'h1);
+  env.model.add_maybe(0, 2, 1'b1, 15'(InstScratch) + 15'h30, words[2]);
+  wait_cycles(1600);
+
+  corrupted = link_corrupted[0][3];
+  link_ctl[0][3].corrupt_kind   = int'(KindResponse);
+  link_ctl[0][3].corrupt_node   = 2;
+  link_ctl[0][3].corrupt_offset = 9;
+  link_ctl[0][3].corrupt_cmd++;
+  refused_data[0] = unique_data();
+  b = env.make(OpWrite, 0, 2, 16'(InstScratch) + 16'h31, refused_data[0]);
+  b.allowed = CodesRefused;
+  env.issue(b, 1'b1);
+  inst_ack_delay[0][2] = -1;
+  env.wait_done(b, 100000);
+  if (link_corrupted[0][3] == corrupted) begin
+    tb_error("host 0: the answer to the refused write was not corrupted, the case was not reached");
+  end
+  tb_note($sformatf("host 0 write against a stalled bridge ended %s", code_name(b.code)));
+  got = 1'b0;
+  for (int i = 0; i < 2000 && !got; i++) begin
+    env.seq_pop(got, index, code, ring, has_data, data);
+  end
+  if (!got || code != CplOk || index != 0) begin
+    tb_error($sformatf("sequencer write: completion %0d index %0d code %s", got, index,
+                       code_name(code)));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host 0 holds the bridge of node 0.3, the TAP is refused
+  // ---------------------------------------------------------------------------
+  inst_ack_delay[0][3] = 2000;
+  t = env.make(OpWrite, 0, 3, 16'(InstScratch) + 16'h32, unique_data());
+  env.issue(t, 1'b1);
+  wait_request(0, 3, int'(PktWrite), t.push_at);
+  wait_cycles(1400);
+  corrupted = link_corrupted[0][4];
+  link_ctl[0][4].corrupt_kind   = int'(KindResponse);
+  link_ctl[0][4].corrupt_node   = 3;
+  link_ctl[0][4].corrupt_offset = 9;
+  link_ctl[0][4].corrupt_cmd++;
+  refused_data[1] = unique_data();
+  b = tap_make(OpWrite, 0, 3, 16'(InstScratch) + 16'h33, refused_data[1]);
+  b.allowed = CodesRefused;
+  env.tap_issue(b);
+  inst_ack_delay[0][3] = -1;
+  env.tap_wait_done(b, 100000);
+  if (link_corrupted[0][4] == corrupted) begin
+    tb_error("host 1: the answer to the refused write was not corrupted, the case was not reached");
+  end
+  tb_note($sformatf("TAP write against a stalled bridge ended %s", code_name(b.code)));
+  env.drain();
+
+  // Retries reached the nodes after the bridges recovered
+  wait_cycles(20000);
+  for (int k = 0; k < 2; k++) begin
+    int retries;
+    retries = 0;
+    for (int i = 0; i < tx_req[0][2 + k].size(); i++) begin
+      if (tx_req[0][2 + k][i].hdr.retry && tx_req[0][2 + k][i].hdr.op == PktWrite
+          && tx_req[0][2 + k][i].plain[63:32] == refused_data[k]) begin
+        retries++;
+      end
+    end
+    tb_note($sformatf("refused write %0d retransmitted %0d times", k, retries));
+    if (retries == 0) begin
+      tb_error($sformatf("refused write %0d was never retransmitted, the case was not reached", k));
+    end
+    for (int i = 0; i < inst_log[0][2 + k].size(); i++) begin
+      if (inst_log[0][2 + k][i].write && inst_log[0][2 + k][i].data == refused_data[k]) begin
+        tb_error($sformatf("write refused %s was applied at %0d", k == 0 ? "to host 0" : "to the TAP",
+                           inst_log[0][2 + k][i].at));
+      end
+    end
+  end
+  env.csr_write(RegAttempt, 32'h1000);
+  env.model.make_loose(0, 2);
+  env.model.loose[0][2] = 1'b0;
+  env.model.make_loose(0, 3);
+  env.model.loose[0][3] = 1'b0;
+  random_traffic(4'b0001, 100, CodeOk);
+  env.drain();
+endtask
+
+// =============================================================================
 // Test selection
 // =============================================================================
 
@@ -946,6 +2154,15 @@ task automatic run_test(string name);
     "rmw_race":      test_rmw_race();
     "bcast_silent":  test_bcast_silent();
     "stall":         test_stall();
+    "tap_ops":       test_tap_ops();
+    "tap_rmw":       test_tap_rmw();
+    "tap_reset":     test_tap_reset();
+    "seq_sweep":     test_seq_sweep();
+    "poll_timeout":  test_poll_timeout();
+    "m1_core_reset": test_m1_core_reset();
+    "m2_bcast_reset": test_m2_bcast_reset();
+    "m6_refusal":    test_m6_refusal();
+    "bcast_sync":    test_bcast_sync();
     default:         tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
