@@ -6,15 +6,18 @@
 
 Every unit of units.tsv that has RTL and no rows yet gets its share of the
 mutant total, in proportion to its lines of logic, and units that are not
-built yet keep their fixed reserve. Half of a share is drawn from control
-lines and half from data lines. Lines are drawn with shuf, and each line's
-operator is picked with shuf from the operators that apply to it. Both draws
-read a random source expanded from the phrase in seed.txt, so the same RTL
-always gives the same rows. Rows already in the table are never changed.
+built yet keep their fixed reserve until they are named with --land. Half of
+a share is drawn from control lines and half from data lines. Lines are
+drawn with shuf, and each line's operator is picked with shuf from the
+operators that apply to it. Both read a random source expanded from the
+phrase in seed.txt, so the same RTL always gives the same rows.
+
+A later draw only adds rows. A row leaves the table only when its line is
+gone or it does not build (--leave), and the next draw replaces it with a row
+of the same unit and class.
 """
 
 import argparse
-import fnmatch
 import hashlib
 import math
 import pathlib
@@ -322,8 +325,7 @@ def mutations(line, lhs):
 # =============================================================================
 
 def scan(path):
-    """Yields (number, line, class, mutations) for every line with an operator,
-    and returns the lines of logic through the last yield's count."""
+    """Yields (number, line, class, mutations) for every line with an operator."""
     in_macro = 0
     in_type = 0
     lhs = ""
@@ -417,15 +419,48 @@ def read_units():
     return units
 
 
+LEFT = "# left\t"
+
+
 def read_table():
+    """Returns the rows and the rows that left, each as a dictionary."""
     if not TABLE.exists():
-        return []
+        return [], []
     rows = []
+    left = []
     for line in TABLE.read_text(encoding="utf-8").splitlines():
-        if line.startswith("#") or not line.strip():
-            continue
-        rows.append(dict(zip(COLUMNS, line.split("\t"))))
-    return rows
+        if line.startswith(LEFT):
+            fields = line[len(LEFT):].split("\t")
+            row = dict(zip(COLUMNS, fields[2:]))
+            row["reason"], row["replaced"] = fields[0], fields[1]
+            left.append(row)
+        elif not line.startswith("#") and line.strip():
+            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows, left
+
+
+def leave(requests):
+    """Moves rows out of the table into its closing list of rows that left."""
+    reasons = {}
+    for request in requests:
+        ident, _, reason = request.partition("=")
+        if reason not in ("line gone", "build error"):
+            sys.exit(f"{request}: a row leaves only with 'line gone' or 'build error'")
+        reasons[ident] = reason
+    kept = []
+    gone = []
+    for line in TABLE.read_text(encoding="utf-8").splitlines():
+        ident = line.split("\t", 1)[0]
+        if ident in reasons:
+            gone.append(f"{LEFT}{reasons.pop(ident)}\t-\t{line}")
+        else:
+            kept.append(line)
+    if reasons:
+        sys.exit(f"not in the table: {' '.join(sorted(reasons))}")
+    if not any(line.startswith("# Rows that left") for line in kept):
+        kept += ["#", "# Rows that left the table, with the reason and the row that replaces",
+                 "# them (- until a draw has replaced them)"]
+    TABLE.write_text("\n".join(kept + gone) + "\n", encoding="utf-8")
 
 
 def files_of(unit):
@@ -435,15 +470,16 @@ def files_of(unit):
     return sorted(found)
 
 
-def shares(units, rows):
+def shares(units, rows, left, landed):
     """Shares of the units to draw now: reserve units keep their reserve, the
     rest of the total goes by lines of logic over units built and not drawn."""
-    drawn = {row["unit"] for row in rows}
+    drawn = {row["unit"] for row in rows + left}
     fixed = sum(unit["reserve"] for unit in units if unit["reserve"] and unit["name"] not in drawn)
-    ready = [unit for unit in units if unit["name"] not in drawn and files_of(unit)]
+    ready = [unit for unit in units if unit["name"] not in drawn and files_of(unit)
+             and (not unit["reserve"] or unit["name"] in landed)]
     new = {}
     proportional = [unit for unit in ready if not unit["reserve"]]
-    budget = TOTAL - len(rows) - fixed
+    budget = TOTAL - len(rows) - len(left) - fixed
     sizes = {unit["name"]: sum(logic_lines(path) for path in files_of(unit))
              for unit in proportional}
     total = sum(sizes.values())
@@ -459,43 +495,85 @@ def shares(units, rows):
     return new, sizes
 
 
+def candidates_of(unit, rows, left):
+    """Returns the control and data pools of a unit and the lines behind them.
+    Lines already in the table, or whose text a row that left holds, are out."""
+    taken = {(row["file"], row["line"]) for row in rows}
+    texts = {(row["file"], row["old"]) for row in rows + left}
+    pools = {"control": [], "data": []}
+    lines = {}
+    for path in files_of(unit):
+        relative = path.relative_to(ROOT).as_posix()
+        for number, line, kind, options in scan(path):
+            if (relative, str(number)) in taken or (relative, line.strip()) in texts:
+                continue
+            key = f"{relative}:{number}"
+            pools[kind].append(key)
+            lines[key] = (line, options)
+    return pools, lines
+
+
+def make_row(ident, unit, kind, key, lines, directory):
+    relative, number = key.rsplit(":", 1)
+    line, options = lines[key]
+    names = [op for op in OPERATORS if op in options]
+    operator = shuf(names, 1, f"{ident}/operator", directory)[0]
+    print(f"  {ident} {kind:7} {operator:20} {relative}:{number}")
+    return [ident, unit["name"], kind, operator, relative, number, line.strip(),
+            options[operator].strip(), unit["tests"], "-"]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
+    parser.add_argument("--land", nargs="+", default=[], metavar="UNIT",
+                        help="reserve units whose RTL has landed, to draw their reserve")
+    parser.add_argument("--leave", nargs="+", default=[], metavar="ID=REASON",
+                        help="rows that leave the table ('line gone' or 'build error')")
     args = parser.parse_args()
 
+    if args.leave and not args.dry_run:
+        leave(args.leave)
     units = read_units()
-    rows = read_table()
-    new, sizes = shares(units, rows)
+    rows, left = read_table()
+    new, sizes = shares(units, rows, left, args.land)
     for unit in units:
-        if unit["name"] not in new and unit["name"] not in {row["unit"] for row in rows}:
-            print(f"{unit['name']}: not built yet, {unit['reserve']} rows kept in reserve")
-    if not new:
-        print("nothing to draw")
-        return 0
+        if unit["name"] not in new and unit["name"] not in {row["unit"] for row in rows + left}:
+            print(f"{unit['name']}: not landed, {unit['reserve']} rows kept in reserve")
 
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
-    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max((int(row["id"][1:]) for row in rows + left), default=0)
     # Odd shares alternate their extra row between control and data
-    extra_control = sum(1 for row in rows if row["class"] == "control") <= \
-        sum(1 for row in rows if row["class"] == "data")
+    extra_control = sum(1 for row in rows + left if row["class"] == "control") <= \
+        sum(1 for row in rows + left if row["class"] == "data")
     out_rows = []
+    replaced = {}
+    by_name = {unit["name"]: unit for unit in units}
     with tempfile.TemporaryDirectory() as directory:
+        # Replacements for rows that left, in the same unit and class
+        for row in left:
+            if row["replaced"] != "-":
+                continue
+            unit = by_name[row["unit"]]
+            pools, lines = candidates_of(unit, rows + [dict(zip(COLUMNS, r)) for r in out_rows],
+                                         left)
+            drawn = shuf(pools[row["class"]], 1, f"{unit['name']}/{row['class']}/{row['id']}",
+                         directory)
+            if not drawn:
+                print(f"{row['id']}: no {row['class']} line of {unit['name']} left to draw")
+                continue
+            ident = f"M{next_id:02d}"
+            print(f"{unit['name']}: {ident} replaces {row['id']} ({row['reason']})")
+            out_rows.append(make_row(ident, unit, row["class"], drawn[0], lines, directory))
+            replaced[row["id"]] = ident
+            next_id += 1
+
+        # Shares of units drawn for the first time
         for unit in units:
             name = unit["name"]
             if name not in new:
                 continue
             count = new[name]
-            pools = {"control": [], "data": []}
-            lines = {}
-            for path in files_of(unit):
-                relative = path.relative_to(ROOT).as_posix()
-                for number, line, kind, options in scan(path):
-                    if (relative, str(number)) in taken:
-                        continue
-                    key = f"{relative}:{number}"
-                    pools[kind].append(key)
-                    lines[key] = (line, options)
+            pools, lines = candidates_of(unit, rows, left)
             control = count // 2
             if count % 2:
                 control += int(extra_control)
@@ -511,25 +589,30 @@ def main():
                   f"({control} control of {len(pools['control'])}, "
                   f"{data} data of {len(pools['data'])})")
             for kind, key in drawn:
-                relative, number = key.rsplit(":", 1)
-                line, options = lines[key]
-                ident = f"M{next_id:02d}"
-                names = [op for op in OPERATORS if op in options]
-                operator = shuf(names, 1, f"{ident}/operator", directory)[0]
-                out_rows.append([ident, name, kind, operator, relative, number, line.strip(),
-                                 options[operator].strip(), unit["tests"], "-"])
-                print(f"  {ident} {kind:7} {operator:20} {relative}:{number}")
+                out_rows.append(make_row(f"M{next_id:02d}", unit, kind, key, lines, directory))
                 next_id += 1
 
+    if not out_rows:
+        print("nothing to draw")
+        return 0
     if args.dry_run:
         for row in out_rows:
             print("\t".join(row))
         return 0
+
+    # New rows go after the last row, ahead of the rows that left
     text = TABLE.read_text(encoding="utf-8") if TABLE.exists() else HEADER
-    if not text.endswith("\n"):
-        text += "\n"
-    text += "".join("\t".join(row) + "\n" for row in out_rows)
-    TABLE.write_text(text, encoding="utf-8")
+    lines = text.splitlines()
+    last = max((index for index, line in enumerate(lines)
+                if line.strip() and not line.startswith("#")), default=len(lines) - 1)
+    lines[last + 1:last + 1] = ["\t".join(row) for row in out_rows]
+    for index, line in enumerate(lines):
+        if line.startswith(LEFT):
+            fields = line.split("\t")
+            if fields[3] in replaced:
+                fields[2] = replaced[fields[3]]
+                lines[index] = "\t".join(fields)
+    TABLE.write_text("\n".join(lines) + "\n", encoding="utf-8")
     print(f"{len(out_rows)} rows added to {TABLE.relative_to(ROOT)}")
     return 0
 

@@ -81,15 +81,19 @@ def read_enabled():
 
 
 def record(results):
-    """Writes the killing test into the test column of each killed row."""
+    """Writes the killing test into the test column of each killed row, and
+    the line where a moved row was found into its line column."""
     killers = {row["id"]: test for row, outcome, test, _ in results if outcome == "killed"}
+    moved = {row["id"]: str(row["at"]) for row, _, _, _ in results if "at" in row}
     with open(TABLE, encoding="utf-8") as handle:
         lines = handle.read().splitlines()
     for index, line in enumerate(lines):
         fields = line.split("\t")
-        if line.startswith("#") or fields[0] not in killers:
+        if line.startswith("#") or fields[0] not in moved:
             continue
-        fields[-2] = killers[fields[0]]
+        fields[5] = moved[fields[0]]
+        if fields[0] in killers:
+            fields[-2] = killers[fields[0]]
         lines[index] = "\t".join(fields)
     with open(TABLE, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -113,21 +117,32 @@ def copy_tree(folder):
             shutil.copy2(source, folder)
 
 
-def apply(row, folder):
-    """Changes the row's line in the copy. Returns False if the line is gone."""
-    path = os.path.join(folder, row["file"])
+def locate(row, root):
+    """Returns the line number that holds the row's old text, or None when the
+    line is gone. A line that moved is found by its text when the text occurs
+    exactly once in the file."""
+    path = os.path.join(root, row["file"])
     if not os.path.isfile(path):
-        return False
+        return None
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index + 1
+    hits = [number for number, line in enumerate(lines, 1) if line.strip() == row["old"]]
+    return hits[0] if len(hits) == 1 else None
+
+
+def apply(row, folder, number):
+    """Changes line number of the row's file in the copy."""
+    path = os.path.join(folder, row["file"])
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    index = number - 1
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
-    return True
 
 
 def simulate(test, folder, log_path, args, timeout):
@@ -177,8 +192,11 @@ def run_row(row, tests, baseline, args):
     tree = os.path.join(folder, "tree")
     start = time.monotonic()
     copy_tree(tree)
-    if not apply(row, tree):
+    number = locate(row, tree)
+    if number is None:
         return row, "line gone", "-", 0.0
+    row["at"] = number
+    apply(row, tree, number)
     if not tests:
         return row, "no test", "-", 0.0
     outcomes = []
@@ -211,7 +229,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="rows to run (the enabled units' rows if none)")
     parser.add_argument("--all", action="store_true", help="run every row of the table")
-    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--list", action="append",
+                        help="test list, given once for each (dv/tests.list and the mutant "
+                        "tests if none)")
     parser.add_argument("--out", required=True, help="build folder of the copies and logs")
     parser.add_argument("--sim", required=True, help="simulator command template")
     parser.add_argument("--dut", required=True, help="template for each DUT module")
@@ -220,6 +240,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=60.0,
                         help="least wall-clock seconds of one run (five baselines if longer)")
+    parser.add_argument("--tests", help="test patterns to run in place of the test column")
     parser.add_argument("--record", action="store_true",
                         help="write each killing test into the table's test column")
     args = parser.parse_args()
@@ -241,8 +262,16 @@ def main():
             print(f"no unit is listed in {os.path.relpath(ENABLED, ROOT)}")
 
     # Tests of class ci that are no known issue
-    registered = [test for test in run_tests.read_list(os.path.join(ROOT, args.list))
+    lists = args.list or ["dv/tests.list", "dv/mutants/tests/tests.list"]
+    registered = [test for path in lists for test in run_tests.read_list(os.path.join(ROOT, path))
                   if test.group == "ci" and not test.known]
+    names = [test.name for test in registered]
+    twice = sorted({name for name in names if names.count(name) > 1})
+    if twice:
+        sys.exit(f"tests named twice in {', '.join(lists)}: {' '.join(twice)}")
+    if args.tests:
+        for row in rows:
+            row["test"] = args.tests
     work = [(row, tests_of(row, registered)) for row in rows]
     os.makedirs(args.out, exist_ok=True)
 
@@ -269,7 +298,9 @@ def main():
         for row, outcome, names, seconds in pool.map(
                 lambda item: run_row(item[0], item[1], baseline, args), work):
             results.append((row, outcome, names, seconds))
-            where = f"{row['unit']} {row['file']}:{row['line']}"
+            where = f"{row['unit']} {row['file']}:{row.get('at', row['line'])}"
+            if row.get("at", int(row["line"])) != int(row["line"]):
+                where += f" (moved from {row['line']})"
             if outcome == "killed":
                 passed += 1
                 print(f"KILLED    {row['id']} {where} by {names} ({seconds:.1f} s)")
