@@ -187,18 +187,35 @@ module mpsn_engine
   logic pick_found;
   host_t pick_host;
 
+  // Round robin in two passes, the hosts from rr_q up first
   always_comb begin
     pick_found = 1'b0;
     pick_host  = '0;
-    for (int k = 0; k < NumHosts; k++) begin
-      int unsigned h;
-      h = int'(rr_q) + k;
-      if (h >= NumHosts) begin
-        h = h - NumHosts;
+    for (int h = 0; h < NumHosts; h++) begin
+      if (!pick_found && host_ready[h] && host_t'(h) >= rr_q) begin
+        pick_found = 1'b1;
+        pick_host  = host_t'(h);
       end
+    end
+    for (int h = 0; h < NumHosts; h++) begin
       if (!pick_found && host_ready[h]) begin
         pick_found = 1'b1;
         pick_host  = host_t'(h);
+      end
+    end
+  end
+
+  // Window entry of the picked host
+  pos_t      pick_pos;
+  host_req_t pick_win;
+
+  always_comb begin
+    pick_pos = '0;
+    pick_win = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      if (pick_host == host_t'(h)) begin
+        pick_pos = host_pos[h];
+        pick_win = win[h][host_pos[h]];
       end
     end
   end
@@ -232,10 +249,12 @@ module mpsn_engine
                                         (admit_req.op == OpBroadcast && !BcastEnable));
 
   // Any node reserved by another host refuses a broadcast
-  logic [NumHosts-1:0] others_reserved_q;
-  logic                reserved_by_other;
+  logic [ NumHosts-1:0] others_reserved_q;
+  logic [HostSlots-1:0] others_reserved;
+  logic                 reserved_by_other;
 
-  assign reserved_by_other = others_reserved_q[admit_req.host];
+  assign others_reserved   = HostSlots'(others_reserved_q);
+  assign reserved_by_other = others_reserved[admit_req.host];
 
   always_comb begin
     admit_kind = AdmitComplete;
@@ -307,9 +326,9 @@ module mpsn_engine
       pick_valid_q <= poll_found || pick_found;
       pick_poll_q  <= poll_found;
       pick_host_q  <= pick_host;
-      pick_pos_q   <= host_pos[pick_host];
+      pick_pos_q   <= pick_pos;
       pick_ctx_q   <= poll_pick;
-      pick_req_q   <= poll_found ? poll_ctx[poll_pick] : win[pick_host][host_pos[pick_host]];
+      pick_req_q   <= poll_found ? poll_ctx[poll_pick] : pick_win;
     end
   end
 
@@ -468,13 +487,16 @@ module mpsn_engine
 
   assign hold_done = res_pend_q && !others_on_node;
 
-  logic  [NumNodes-1:0] reserved_d;
-  host_t [NumNodes-1:0] owner_d;
+  logic  [ NumNodes-1:0] reserved_d;
+  host_t [ NumNodes-1:0] owner_d;
+  logic  [HostSlots-1:0] host_reset;
+
+  assign host_reset = HostSlots'(host_reset_i);
 
   always_comb begin
     reserved_d = reserved_q;
     owner_d = owner_q;
-    if (hold_done && !host_reset_i[res_host_q]) begin
+    if (hold_done && !host_reset[res_host_q]) begin
       reserved_d[res_node_q] = 1'b1;
       owner_d[res_node_q] = res_host_q;
     end
@@ -482,7 +504,7 @@ module mpsn_engine
       reserved_d[admit_req.node] = 1'b0;
     end
     for (int n = 0; n < NumNodes; n++) begin
-      if (host_reset_i[owner_q[n]]) begin
+      if (host_reset[owner_q[n]]) begin
         reserved_d[n] = 1'b0;
       end
     end

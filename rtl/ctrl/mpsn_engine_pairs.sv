@@ -14,20 +14,32 @@ module mpsn_engine_pairs
     input logic [NumNodes-1:0] failed_i,
     input logic [NumNodes-1:0] failed_clear_i,
 
-    // Phase start
-    input  logic  start_valid_i,
-    input  host_t start_host_i,
-    input  node_t start_node_i,
-    input  step_e start_step_i,
-    output seq_t  start_seq_o,
-    output seq_t  start_bseq_o,
+    // Lookup for the next phase start
+    input  host_t lookup_host_i,
+    input  node_t lookup_node_i,
+    output seq_t  lookup_seq_o,
+    output seq_t  lookup_bseq_o,
 
-    // Final answers
+    // Phase start, with the numbers looked up a cycle before
+    input logic  start_valid_i,
+    input host_t start_host_i,
+    input node_t start_node_i,
+    input step_e start_step_i,
+    input seq_t  start_seq_i,
+    input seq_t  start_bseq_i,
+
+    // Final answers and phase ends
     input logic  sync_valid_i,
     input logic  unsync_valid_i,
     input host_t answer_host_i,
     input node_t answer_node_i,
     input seq_t  answer_seq_i,
+    input logic  lapse_valid_i,
+    input host_t lapse_host_i,
+    input node_t lapse_node_i,
+    input logic  bcast_end_valid_i,
+    input host_t bcast_end_host_i,
+    input logic  bcast_end_fail_i,
     input logic  ack_valid_i,
     input node_t ack_node_i,
 
@@ -59,14 +71,84 @@ module mpsn_engine_pairs
   logic [NumHosts-1:0][NumNodes-1:0] synced_q, synced_d;
   logic [NumHosts-1:0][NumNodes-1:0] busy_q, busy_d;
   seq_t [NumHosts-1:0] bseq_q, bseq_d;
+  logic [NumHosts-1:0][BcastCountW-1:0] bcount_q, bcount_d;
   logic [NumNodes-1:0] map_q, map_d;
 
-  assign start_seq_o    = seq_q[start_host_i][start_node_i];
-  assign start_bseq_o   = bseq_q[start_host_i];
-  assign admit_synced_o = synced_q[admit_host_i][admit_node_i];
+  // Padded views for reads with a host field
+  seq_t [HostSlots-1:0][NumNodes-1:0] seq_view;
+  logic [HostSlots-1:0][NumNodes-1:0] synced_view;
+  seq_t [HostSlots-1:0] bseq_view;
+  logic [HostSlots-1:0][BcastCountW-1:0] bcount_view;
+
+  always_comb begin
+    seq_view = '0;
+    synced_view = '0;
+    bseq_view = '0;
+    bcount_view = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      seq_view[h] = seq_q[h];
+      synced_view[h] = synced_q[h];
+      bseq_view[h] = bseq_q[h];
+      bcount_view[h] = bcount_q[h];
+    end
+  end
+
+  assign lookup_seq_o   = seq_view[lookup_host_i][lookup_node_i];
+  assign lookup_bseq_o  = bseq_view[lookup_host_i];
+  assign admit_synced_o = synced_view[admit_host_i][admit_node_i];
   assign busy_o         = busy_q;
   assign map_o          = map_q;
 
+  // ===========================================================================
+  // Input stage
+  // ===========================================================================
+
+  // Losses of sync, broadcast ends and acknowledgements take effect a cycle
+  // late. The pair they name cannot be admitted or started before
+  // that, because its completion or its end notice is taken first.
+  logic  unsync_q;
+  host_t unsync_host_q;
+  node_t unsync_node_q;
+  logic  lapse_q;
+  host_t lapse_host_q;
+  node_t lapse_node_q;
+  logic  bend_valid_q;
+  host_t bend_host_q;
+  logic  bend_fail_q;
+  logic  ack_new_q;
+  node_t ack_node_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsync_q <= 1'b0;
+      unsync_host_q <= '0;
+      unsync_node_q <= '0;
+      lapse_q <= 1'b0;
+      lapse_host_q <= '0;
+      lapse_node_q <= '0;
+      bend_valid_q <= 1'b0;
+      bend_host_q <= '0;
+      bend_fail_q <= 1'b0;
+      ack_new_q <= 1'b0;
+      ack_node_q <= '0;
+    end else begin
+      unsync_q <= unsync_valid_i;
+      unsync_host_q <= answer_host_i;
+      unsync_node_q <= answer_node_i;
+      lapse_q <= lapse_valid_i;
+      lapse_host_q <= lapse_host_i;
+      lapse_node_q <= lapse_node_i;
+      bend_valid_q <= bcast_end_valid_i;
+      bend_host_q <= bcast_end_host_i;
+      bend_fail_q <= bcast_end_fail_i;
+      ack_new_q <= ack_valid_i;
+      ack_node_q <= ack_node_i;
+    end
+  end
+
+  // A broadcast is ordered by its fence, not by the pair state. A poll holds
+  // its pair from acceptance to completion, so its host's later requests to
+  // the node complete after it, and no tag is held between its reads.
   // ===========================================================================
   // Update
   // ===========================================================================
@@ -76,17 +158,21 @@ module mpsn_engine_pairs
     synced_d = synced_q;
     busy_d = busy_q;
     bseq_d = bseq_q;
+    bcount_d = bcount_q;
     map_d = map_q;
 
     if (start_valid_i && start_step_i inside {StepMain, StepCas}) begin
-      seq_d[start_host_i][start_node_i] = start_seq_o + 1'b1;
+      seq_d[start_host_i][start_node_i] = start_seq_i + 1'b1;
     end
     if (start_valid_i && start_step_i == StepBcast) begin
-      bseq_d[start_host_i] = start_bseq_o + 1'b1;
+      bseq_d[start_host_i] = start_bseq_i + 1'b1;
+      if (bcount_view[start_host_i] != BcastLimit) begin
+        bcount_d[start_host_i] = bcount_view[start_host_i] + 1'b1;
+      end
       map_d = '0;
     end
-    if (ack_valid_i) begin
-      map_d[ack_node_i] = 1'b1;
+    if (ack_new_q) begin
+      map_d[ack_node_q] = 1'b1;
     end
 
     // a sync answer continues the pair from the record, NO_RECORD drops it
@@ -94,8 +180,21 @@ module mpsn_engine_pairs
       seq_d[answer_host_i][answer_node_i] = answer_seq_i;
       synced_d[answer_host_i][answer_node_i] = 1'b1;
     end
-    if (unsync_valid_i) begin
-      synced_d[answer_host_i][answer_node_i] = 1'b0;
+    if (unsync_q) begin
+      synced_d[unsync_host_q][unsync_node_q] = 1'b0;
+    end
+
+    // A phase that ended TIMEOUT or NOT_SENT may leave a record with a
+    // number that would be reused
+    if (lapse_q) begin
+      synced_d[lapse_host_q][lapse_node_q] = 1'b0;
+    end
+
+    // Every node is synced again before the broadcast number can wrap onto
+    // a stale record
+    if (bend_valid_q && (bend_fail_q || bcount_view[bend_host_q] == BcastLimit)) begin
+      synced_d[bend_host_q] = '0;
+      bcount_d[bend_host_q] = '0;
     end
     for (int n = 0; n < NumNodes; n++) begin
       if (failed_clear_i[n]) begin
@@ -122,12 +221,14 @@ module mpsn_engine_pairs
       synced_q <= '0;
       busy_q <= '0;
       bseq_q <= '0;
+      bcount_q <= '0;
       map_q <= '0;
     end else begin
       seq_q <= seq_d;
       synced_q <= synced_d;
       busy_q <= busy_d;
       bseq_q <= bseq_d;
+      bcount_q <= bcount_d;
       map_q <= map_d;
     end
   end
@@ -166,7 +267,8 @@ module mpsn_engine_pairs
     end else begin
       sync_any_o <= sync_any;
       sync_node_o <= sync_node;
-      sync_stale_q <= sync_valid_i || unsync_valid_i || (|failed_clear_i) || (failed_i != failed_q);
+      sync_stale_q <= sync_valid_i || unsync_q || lapse_q || bend_valid_q ||
+          (|failed_clear_i) || (failed_i != failed_q);
       failed_q <= failed_i;
     end
   end
@@ -180,6 +282,10 @@ module mpsn_engine_pairs
   `MPSN_ASSERT(HoldOnFreePair, admit_hold_i |-> !busy_q[admit_host_i][admit_node_i], clk_i, rst_ni)
   `MPSN_ASSERT(ReleaseHeldPair, release_a_valid_i |-> busy_q[release_a_host_i][release_a_node_i],
                clk_i, rst_ni)
+  `MPSN_ASSERT(
+      LapseNotWithSync,
+      lapse_q && sync_valid_i |-> lapse_host_q != answer_host_i || lapse_node_q != answer_node_i,
+      clk_i, rst_ni)
   `MPSN_ASSERT(
       SyncNotWithStart,
       sync_valid_i && start_valid_i && start_step_i != StepBcast |-> answer_host_i != start_host_i || answer_node_i != start_node_i,

@@ -19,6 +19,14 @@ package mpsn_engine_pkg;
   localparam int unsigned NumPolls = 4;
   localparam int unsigned PollW = 2;
 
+  // Broadcasts of a host between two syncs of every node, half the number space
+  localparam int unsigned BcastCountW = 7;
+  localparam logic [BcastCountW-1:0] BcastLimit = BcastCountW'(64);
+
+  // Host fields are two bits wide for three hosts. Arrays read with a host
+  // field are padded to four entries, the last one constant.
+  localparam int unsigned HostSlots = 1 << $bits(host_t);
+
   typedef logic [PosW-1:0] pos_t;
   typedef logic [PollW-1:0] poll_t;
 

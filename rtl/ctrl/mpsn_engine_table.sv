@@ -102,7 +102,6 @@ module mpsn_engine_table
   logic  [NumHosts-1:0]               sync_any;
   node_t [NumHosts-1:0]               sync_node;
   logic                               sync_stale;
-  seq_t                               start_bseq;
   logic                               admit_synced;
 
   assign busy_o = busy;
@@ -119,30 +118,40 @@ module mpsn_engine_table
     return pick;
   endfunction
 
-  // Headers, slots and records are read one field group at a time
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic hdr_matches(hdr_t hdr, slot_t slot);
-    return hdr.node == slot.node && hdr.host == slot.host && hdr.op ==
-        pkt_op_of(slot.step, slot.op) && hdr.seq == slot.seq && hdr.addr == slot.phase_addr;
-  endfunction
+  // ===========================================================================
+  // Phase start stages
+  // ===========================================================================
 
-  // An acknowledgement names the node that sent it, not the group
-  function automatic logic ack_matches(hdr_t hdr, slot_t slot);
-    return hdr.host == slot.host && hdr.op == PktWrite && hdr.seq == slot.seq &&
-        hdr.addr == slot.phase_addr;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
+  logic                    st_go;
+  logic                    st_refuse;
+  tag_t                    st_tag;
+  host_t                   st_host;
+  node_t                   st_node;
+  step_e                   st_step;
+  seq_t                    st_seq;
+  seq_t                    st_pair_seq;
+  seq_t                    st_bseq;
+  reg_addr_t               st_addr;
+  cpl_code_e               st_code;
+  host_t                   lookup_host;
+  node_t                   lookup_node;
+  seq_t                    lookup_seq;
+  seq_t                    lookup_bseq;
+  logic                    start_still;
+  logic                    start_go;
+  logic                    start_refuse;
 
   // ===========================================================================
   // Per-tag summaries
   // ===========================================================================
 
-  logic [NumTags-1:0] free_tags;
-  logic [NumTags-1:0] next_tags;
-  logic [NumTags-1:0] move_tags;
-  logic [NumTags-1:0] abandon_hit;
+  logic      [NumTags-1:0] free_tags;
+  logic      [NumTags-1:0] next_tags;
+  logic      [NumTags-1:0] move_tags;
+  logic      [NumTags-1:0] abandon_hit;
 
-  // A poll read is abandoned in whatever phase state its tag holds
+  // A poll read is abandoned in whatever phase state its tag holds. The tag
+  // in the last start stage is no candidate, so it is never started twice.
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       abandon_hit[t] = slot_q[t].op == OpPoll && abandon_i[slot_q[t].poll] &&
@@ -150,33 +159,18 @@ module mpsn_engine_table
            (slot_q[t].state == SlotQuar && slot_q[t].cont));
       free_tags[t] = slot_q[t].state == SlotFree && !cpl_pend_q[t] && !end_pend_q[t] &&
           !res_pend_q[t];
-      next_tags[t] = slot_q[t].state == SlotNext && !end_pend_q[t] && !abandon_hit[t];
+      next_tags[t] = slot_q[t].state == SlotNext && !end_pend_q[t] && !abandon_hit[t] &&
+          !((st_go || st_refuse) && st_tag == tag_t'(t));
       move_tags[t] = slot_q[t].state == SlotQuar && slot_q[t].cont && !abandon_hit[t] &&
           !(release_valid_i && release_tag_i == tag_t'(t));
     end
   end
 
   logic [TagW:0] free_pick;
-  logic [TagW:0] next_pick;
   logic [TagW:0] move_pick;
   logic          migrate;
 
   assign free_pick = first_of(free_tags);
-  // The tag that starts its phase is picked a cycle ahead and checked again,
-  // which keeps the pick out of the path to the sequence numbers.
-  logic [TagW:0] next_pick_q;
-  logic          next_still;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_pick_q <= '0;
-    end else begin
-      next_pick_q <= first_of(next_tags);
-    end
-  end
-
-  assign next_still = next_tags[next_pick_q[TagW-1:0]];
-  assign next_pick = {next_pick_q[TagW] && next_still, next_pick_q[TagW-1:0]};
   assign move_pick = first_of(move_tags);
 
   // A continuation whose tag is quarantined moves to a free tag, so the next
@@ -186,6 +180,42 @@ module mpsn_engine_table
   assign admit_tag_o = free_pick[TagW-1:0];
   assign in_use_o = ~free_tags;
   assign bcast_map_o = map;
+
+  mpsn_engine_start u_start (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slot_i       (slot_q),
+      .next_tags_i  (next_tags),
+      .ring_up_i    (ring_up_i),
+      .ring_down_i  (ring_down_i),
+      .failed_i     (failed_i),
+      .sync_any_i   (sync_any),
+      .sync_node_i  (sync_node),
+      .sync_stale_i (sync_stale),
+      .lookup_host_o(lookup_host),
+      .lookup_node_o(lookup_node),
+      .lookup_seq_i (lookup_seq),
+      .lookup_bseq_i(lookup_bseq),
+      .go_o         (st_go),
+      .refuse_o     (st_refuse),
+      .tag_o        (st_tag),
+      .host_o       (st_host),
+      .node_o       (st_node),
+      .step_o       (st_step),
+      .seq_o        (st_seq),
+      .pair_seq_o   (st_pair_seq),
+      .bseq_o       (st_bseq),
+      .phase_addr_o (st_addr),
+      .refuse_code_o(st_code)
+  );
+
+  // The decision is a cycle old. Only an abandoned poll read can have left
+  // the tag since, and the start is then dropped.
+  assign start_still = slot_q[st_tag].state == SlotNext && !abandon_hit[st_tag];
+  assign start_go = st_go && start_still;
+  assign start_refuse = st_refuse && start_still;
+  assign start_valid_o = start_go;
+  assign start_tag_o = st_tag;
 
   // Fences of the broadcast
   logic [NumTags-1:0] in_flight;
@@ -210,202 +240,150 @@ module mpsn_engine_table
   end
 
   // ===========================================================================
-  // Receiver events
+  // Answers and deadlines
   // ===========================================================================
 
-  tag_t  evt_tag;
-  slot_t evt_slot;
-  logic  evt_match;
-  logic  rx_final;
-  logic  rx_unserved;
+  tag_t                      evt_tag;
+  logic                      rx_final;
+  logic                      rx_unserved;
+  logic                      ack_new;
+  logic                      ack_done;
+  logic                      ack_bad;
+  logic      [   CountW-1:0] ack_count;
+  logic                      fin_cont;
+  step_e                     fin_step;
+  word_t                     fin_value;
+  logic      [CasCountW-1:0] fin_cas;
+  cpl_code_e                 fin_code;
+  logic                      fin_has_data;
+  logic                      fin_sync;
+  logic                      fin_unsync;
+  seq_t                      fin_seq;
+  logic                      dl_retransmit;
+  logic                      dl_end;
+  logic                      dl_was_sent;
 
-  assign evt_tag  = evt_i.hdr.tag;
-  assign evt_slot = slot_q[evt_tag];
-  logic ack_match;
-  logic ack_new;
-  logic ack_done;
-  logic ack_repeat;
-  logic returned_bcast;
-  logic [CountW-1:0] ack_count;
-
-  assign evt_match = evt_slot.state == SlotWait && !abandon_hit[evt_tag] &&
-      evt_slot.step != StepBcast && hdr_matches(
-      evt_i.hdr, evt_slot
+  mpsn_engine_events u_events (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rmw_limit_i     (rmw_limit_i),
+      .slot_i          (slot_q),
+      .abandon_hit_i   (abandon_hit),
+      .map_i           (map),
+      .take_valid_i    (take_valid_i),
+      .take_tag_i      (take_tag_i),
+      .evt_valid_i     (evt_valid_i),
+      .evt_i           (evt_i),
+      .evt_tag_o       (evt_tag),
+      .rx_final_o      (rx_final),
+      .rx_unserved_o   (rx_unserved),
+      .ack_new_o       (ack_new),
+      .ack_done_o      (ack_done),
+      .ack_bad_o       (ack_bad),
+      .ack_count_o     (ack_count),
+      .stale_o         (stale_o),
+      .duplicate_o     (duplicate_o),
+      .fin_cont_o      (fin_cont),
+      .fin_step_o      (fin_step),
+      .fin_value_o     (fin_value),
+      .fin_cas_o       (fin_cas),
+      .fin_code_o      (fin_code),
+      .fin_has_data_o  (fin_has_data),
+      .fin_sync_o      (fin_sync),
+      .fin_unsync_o    (fin_unsync),
+      .fin_seq_o       (fin_seq),
+      .deadline_valid_i(deadline_valid_i),
+      .deadline_tag_i  (deadline_tag_i),
+      .deadline_last_i (deadline_last_i),
+      .dl_retransmit_o (dl_retransmit),
+      .dl_end_o        (dl_end),
+      .dl_was_sent_o   (dl_was_sent)
   );
-  assign rx_final = evt_valid_i && evt_i.kind == RxFinal && evt_match;
-  assign rx_unserved = evt_valid_i && evt_i.kind == RxUnserved && evt_match;
 
-  // broadcast acknowledgements, each node counted once
-  assign ack_match = evt_valid_i && evt_i.kind == RxAck && evt_slot.state == SlotWait &&
-      evt_slot.step == StepBcast && ack_matches(
-      evt_i.hdr, evt_slot
-  );
-  assign ack_repeat = ack_match && map[evt_i.hdr.node];
-  assign ack_new = ack_match && !map[evt_i.hdr.node] && evt_i.status.code == NodeOk;
-  assign ack_count = evt_slot.acks + 1'b1;
-  assign ack_done = ack_new && ack_count >= evt_slot.wanted;
-  assign returned_bcast = evt_valid_i && evt_i.kind == RxBroadcast;
-
-  assign duplicate_o = (evt_valid_i && !evt_match && evt_i.kind == RxFinal &&
-                        evt_slot.state == SlotQuar && hdr_matches(
-      evt_i.hdr, evt_slot
-  )) || ack_repeat;
-  assign stale_o = evt_valid_i && !rx_final && !rx_unserved && !ack_new && !returned_bcast &&
-      !duplicate_o;
-
-  // ===========================================================================
-  // Phase outcome of a final answer
-  // ===========================================================================
-
-  node_code_e                   fin_node_code;
-  // verilator lint_off UNUSEDSIGNAL
-  sync_record_t                 fin_record;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                         fin_cont;
-  step_e                        fin_step;
-  word_t                        fin_value;
-  logic         [CasCountW-1:0] fin_cas;
-  cpl_code_e                    fin_code;
-  logic                         fin_has_data;
-  logic                         fin_sync;
-  logic                         fin_unsync;
-  logic         [  CasCountW:0] cas_sent;
-  logic         [  CasCountW:0] cas_limit;
-
-  assign fin_node_code = evt_i.status.code;
-  assign fin_record = sync_record_t'(evt_i.data);
-  assign cas_sent = {1'b0, evt_slot.cas_count} + 1'b1;
-  assign cas_limit = (rmw_limit_i == '0) ? (CasCountW + 1)'(1) : {1'b0, rmw_limit_i};
-
-  always_comb begin
-    fin_cont = 1'b0;
-    fin_step = evt_slot.step;
-    fin_value = evt_slot.value;
-    fin_cas = evt_slot.cas_count;
-    fin_code = cpl_of(fin_node_code);
-    fin_has_data = 1'b0;
-    fin_sync = 1'b0;
-
-    case (evt_slot.step)
-      StepSync: begin
-        if (fin_node_code == NodeOk) begin
-          fin_cont = 1'b1;
-          fin_step = StepMain;
-          fin_sync = 1'b1;
-        end
-      end
-      StepMain: begin
-        if (fin_node_code == NodeOk) begin
-          if (evt_slot.op == OpRmw) begin
-            fin_cont  = 1'b1;
-            fin_step  = StepCas;
-            fin_value = evt_i.data;
-            fin_cas   = '0;
-          end else if (evt_slot.op inside {OpRead, OpPoll}) begin
-            fin_has_data = 1'b1;
-            fin_value = evt_i.data;
-          end
-        end
-      end
-      default: begin
-        if (fin_node_code == NodeOk) begin
-          fin_has_data = 1'b1;
-          fin_value = merge_of(evt_slot.value, evt_slot.data, evt_slot.mask);
-        end else if (fin_node_code == NodeCasMismatch && cas_sent < cas_limit) begin
-          fin_cont  = 1'b1;
-          fin_value = evt_i.data;
-          fin_cas   = cas_sent[CasCountW-1:0];
-        end
-      end
-    endcase
-  end
-
-  assign fin_unsync = rx_final && fin_node_code == NodeNoRecord;
-
-  // ===========================================================================
-  // Deadlines
-  // ===========================================================================
-
-  // verilator lint_off UNUSEDSIGNAL
-  slot_t dl_slot;
-  // verilator lint_on UNUSEDSIGNAL
-  logic  dl_live;
-  logic  dl_taking;
-  logic  dl_retransmit;
-  logic  dl_end;
-  logic  dl_was_sent;
-
-  assign dl_slot = slot_q[deadline_tag_i];
-  assign dl_live = deadline_valid_i && dl_slot.state == SlotWait &&
-      !abandon_hit[deadline_tag_i] && !((rx_final || ack_done) && evt_tag == deadline_tag_i);
-  assign dl_taking = take_valid_i && take_tag_i == deadline_tag_i;
-  assign dl_was_sent = dl_slot.sent || dl_taking;
-  assign dl_retransmit = dl_live && !deadline_last_i && dl_slot.sent && !dl_taking;
-  assign dl_end = dl_live && deadline_last_i;
   assign phase_timeout_o = dl_end;
 
-  // ===========================================================================
-  // Phase start
-  // ===========================================================================
-
   // verilator lint_off UNUSEDSIGNAL
-  slot_t start_slot;
+  slot_t evt_slot;
+  slot_t dl_slot;
+  slot_t st_slot;
   // verilator lint_on UNUSEDSIGNAL
-  seq_t  start_prev;
-  logic  start_go;
-  logic  start_fail;
-  logic  start_down;
-  logic  start_bcast;
-  step_e start_step;
-  node_t start_node;
-  assign start_slot = slot_q[next_pick[TagW-1:0]];
-  assign start_bcast = start_slot.op == OpBroadcast;
 
-  // A broadcast first syncs every node of the ring that is neither synced for
-  // its host nor failed, one node per phase
-  assign start_step = !start_bcast ? start_slot.step :
-      sync_any[start_slot.host] ? StepSync : StepBcast;
-  assign start_node = !start_bcast ? start_slot.node :
-      sync_any[start_slot.host] ? sync_node[start_slot.host] : start_slot.group;
-  assign start_down = next_pick[TagW] && ring_down_i;
-  assign start_fail = next_pick[TagW] && !ring_down_i && ring_up_i && !start_bcast &&
-      failed_i[start_slot.node];
-  assign start_go = next_pick[TagW] && !ring_down_i && ring_up_i && !start_fail &&
-      !(start_bcast && sync_stale);
-  assign start_valid_o = start_go;
-  assign start_tag_o = next_pick[TagW-1:0];
+  assign evt_slot = slot_q[evt_tag];
+  assign dl_slot  = slot_q[deadline_tag_i];
+  assign st_slot  = slot_q[st_tag];
 
   // ===========================================================================
-  // Completion pick
+  // Notices
   // ===========================================================================
 
-  logic      [TagW:0] cpl_pick;
-  // verilator lint_off UNUSEDSIGNAL
-  slot_t              cpl_slot;
-  // verilator lint_on UNUSEDSIGNAL
-  logic               cpl_load;
-  host_cpl_t          cpl_q;
-  logic               cpl_valid_q;
+  logic  cpl_load;
+  tag_t  cpl_tag;
+  logic  end_load;
+  tag_t  end_tag;
+  logic  res_load;
+  tag_t  res_tag;
+  logic  release_a_valid;
+  host_t release_a_host;
+  node_t release_a_node;
 
-  assign cpl_pick = first_of(cpl_pend_q);
-  assign cpl_slot = slot_q[cpl_pick[TagW-1:0]];
-  logic cpl_free;
-  logic ext_load;
-
-  assign cpl_free = !cpl_valid_q || cpl_ready_i;
-  assign cpl_load = cpl_pick[TagW] && cpl_free;
-  assign ext_load = !cpl_pick[TagW] && cpl_free && ext_cpl_valid_i;
-  assign ext_cpl_taken_o = ext_load;
+  mpsn_engine_notice u_notice (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slot_i          (slot_q),
+      .cpl_pend_i      (cpl_pend_q),
+      .end_pend_i      (end_pend_q),
+      .end_quar_i      (end_quar_q),
+      .res_pend_i      (res_pend_q),
+      .res_tmo_i       (res_tmo_q),
+      .cpl_load_o      (cpl_load),
+      .cpl_tag_o       (cpl_tag),
+      .end_load_o      (end_load),
+      .end_tag_o       (end_tag),
+      .res_load_o      (res_load),
+      .res_tag_o       (res_tag),
+      .release_valid_o (release_a_valid),
+      .release_host_o  (release_a_host),
+      .release_node_o  (release_a_node),
+      .cpl_valid_o     (cpl_valid_o),
+      .cpl_o           (cpl_o),
+      .cpl_ready_i     (cpl_ready_i),
+      .ext_cpl_valid_i (ext_cpl_valid_i),
+      .ext_cpl_i       (ext_cpl_i),
+      .ext_cpl_taken_o (ext_cpl_taken_o),
+      .end_valid_o     (end_valid_o),
+      .end_tag_out_o   (end_tag_o),
+      .end_quarantine_o(end_quarantine_o),
+      .result_valid_o  (result_valid_o),
+      .result_node_o   (result_node_o),
+      .result_timeout_o(result_timeout_o)
+  );
 
   // ===========================================================================
-  // Recovery notices
+  // Broadcast end
   // ===========================================================================
 
-  logic [TagW:0] end_pick;
-  logic [TagW:0] res_pick;
+  // A broadcast that ends PARTIAL or TIMEOUT leaves the nodes' broadcast
+  // records in doubt, so every node of the ring is synced before the next one
+  logic  bend_valid;
+  host_t bend_host;
+  logic  bend_fail;
 
-  assign end_pick = first_of(end_pend_q);
-  assign res_pick = first_of(res_pend_q);
+  always_comb begin
+    bend_valid = 1'b0;
+    bend_host  = evt_slot.host;
+    bend_fail  = 1'b0;
+    if ((ack_done || ack_bad) || (rx_final && !fin_cont && evt_slot.op == OpBroadcast)) begin
+      bend_valid = 1'b1;
+      bend_fail  = ack_bad;
+    end else if (dl_end && dl_slot.op == OpBroadcast) begin
+      bend_valid = 1'b1;
+      bend_host  = dl_slot.host;
+      bend_fail  = (dl_slot.step == StepBcast) ? dl_slot.acks < dl_slot.wanted : dl_was_sent;
+    end else if (start_refuse && st_slot.op == OpBroadcast) begin
+      bend_valid = 1'b1;
+      bend_host  = st_slot.host;
+    end
+  end
 
   // ===========================================================================
   // Slot update
@@ -504,7 +482,7 @@ module mpsn_engine_table
       end
 
       // phase start, or the checks of allocation failing for a continuation
-      if (next_pick[TagW] && next_pick[TagW-1:0] == tag_t'(t)) begin
+      if (st_tag == tag_t'(t)) begin
         if (start_go) begin
           slot_d[t].state = SlotWait;
           slot_d[t].tx_pending = 1'b1;
@@ -512,29 +490,29 @@ module mpsn_engine_table
           slot_d[t].retry = 1'b0;
           slot_d[t].returned = 1'b0;
           slot_d[t].attempts = '0;
-          slot_d[t].step = start_step;
-          slot_d[t].node = start_node;
+          slot_d[t].step = st_step;
+          slot_d[t].node = st_node;
           slot_d[t].acks = '0;
-          case (start_step)
-            StepSync: begin
-              slot_d[t].seq = start_prev;
-              slot_d[t].phase_addr = reg_addr_t'(start_bseq);
-            end
-            StepBcast: begin
-              slot_d[t].seq = start_bseq + 1'b1;
-              slot_d[t].phase_addr = slot_q[t].addr;
-            end
-            default: begin
-              slot_d[t].seq = start_prev + 1'b1;
-              slot_d[t].phase_addr = slot_q[t].addr;
-            end
-          endcase
-        end else if (start_down || start_fail) begin
+          slot_d[t].seq = st_seq;
+          slot_d[t].phase_addr = st_addr;
+        end else if (start_refuse) begin
           slot_d[t].state = SlotFree;
-          slot_d[t].code = start_down ? CplRingDown : CplNodeFailed;
+          slot_d[t].code = st_code;
           slot_d[t].has_data = 1'b0;
           cpl_pend_d[t] = slot_q[t].op != OpPoll;
         end
+      end
+
+      // acknowledgement with another code, the broadcast ends at once
+      if (ack_bad && evt_tag == tag_t'(t)) begin
+        slot_d[t].state = SlotQuar;
+        slot_d[t].tx_pending = 1'b0;
+        slot_d[t].code = CplPartial;
+        slot_d[t].has_data = 1'b1;
+        slot_d[t].value = word_t'(slot_q[t].acks);
+        cpl_pend_d[t] = 1'b1;
+        end_pend_d[t] = 1'b1;
+        end_quar_d[t] = 1'b1;
       end
 
       // acknowledgement counted, the last expected one ends the broadcast
@@ -618,13 +596,13 @@ module mpsn_engine_table
       end
 
       // notices taken
-      if (cpl_load && cpl_pick[TagW-1:0] == tag_t'(t)) begin
+      if (cpl_load && cpl_tag == tag_t'(t)) begin
         cpl_pend_d[t] = 1'b0;
       end
-      if (end_pick[TagW] && end_pick[TagW-1:0] == tag_t'(t)) begin
+      if (end_load && end_tag == tag_t'(t)) begin
         end_pend_d[t] = 1'b0;
       end
-      if (res_pick[TagW] && res_pick[TagW-1:0] == tag_t'(t)) begin
+      if (res_load && res_tag == tag_t'(t)) begin
         res_pend_d[t] = 1'b0;
       end
     end
@@ -634,26 +612,33 @@ module mpsn_engine_table
   // Pair state
   // ===========================================================================
 
-  // A broadcast is ordered by its fence, not by the pair state. A poll holds
-  // its pair from acceptance to completion, so its host's later requests to
-  // the node complete after it, and no tag is held between its reads.
   mpsn_engine_pairs u_pairs (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .node_count_i(node_count_i),
       .failed_i(failed_i),
       .failed_clear_i(failed_clear_i),
+      .lookup_host_i(lookup_host),
+      .lookup_node_i(lookup_node),
+      .lookup_seq_o(lookup_seq),
+      .lookup_bseq_o(lookup_bseq),
       .start_valid_i(start_go),
-      .start_host_i(start_slot.host),
-      .start_node_i(start_node),
-      .start_step_i(start_step),
-      .start_seq_o(start_prev),
-      .start_bseq_o(start_bseq),
+      .start_host_i(st_host),
+      .start_node_i(st_node),
+      .start_step_i(st_step),
+      .start_seq_i(st_pair_seq),
+      .start_bseq_i(st_bseq),
       .sync_valid_i(rx_final && fin_sync),
       .unsync_valid_i(fin_unsync),
       .answer_host_i(evt_slot.host),
       .answer_node_i(evt_slot.node),
-      .answer_seq_i(fin_record.seq),
+      .answer_seq_i(fin_seq),
+      .lapse_valid_i(dl_end && dl_slot.step != StepBcast),
+      .lapse_host_i(dl_slot.host),
+      .lapse_node_i(dl_slot.node),
+      .bcast_end_valid_i(bend_valid),
+      .bcast_end_host_i(bend_host),
+      .bcast_end_fail_i(bend_fail),
       .ack_valid_i(ack_new),
       .ack_node_i(evt_i.hdr.node),
       .admit_host_i(admit_req_i.host),
@@ -661,10 +646,10 @@ module mpsn_engine_table
       .admit_hold_i     (poll_accept_i || (admit_valid_i && admit_ready_o &&
                                            !(admit_req_i.op inside {OpBroadcast, OpPoll}))),
       .admit_synced_o(admit_synced),
-      .release_a_valid_i(cpl_load && cpl_slot.op != OpBroadcast),
-      .release_a_host_i(cpl_slot.host),
-      .release_a_node_i(cpl_slot.node),
-      .release_b_valid_i(ext_load),
+      .release_a_valid_i(release_a_valid),
+      .release_a_host_i(release_a_host),
+      .release_a_node_i(release_a_node),
+      .release_b_valid_i(ext_cpl_taken_o),
       .release_b_host_i(ext_cpl_i.host),
       .release_b_node_i(ext_cpl_node_i),
       .busy_o(busy),
@@ -696,10 +681,9 @@ module mpsn_engine_table
         ret_valid[c] = 1'b1;
         ret_code[c]  = dl_was_sent ? CplTimeout : CplNotSent;
       end
-      if ((start_down || start_fail) && start_slot.op == OpPoll &&
-          start_slot.poll == poll_t'(c)) begin
+      if (start_refuse && st_slot.op == OpPoll && st_slot.poll == poll_t'(c)) begin
         ret_valid[c] = 1'b1;
-        ret_code[c]  = start_down ? CplRingDown : CplNodeFailed;
+        ret_code[c]  = st_code;
       end
     end
   end
@@ -743,79 +727,26 @@ module mpsn_engine_table
   // Outputs
   // ===========================================================================
 
-  logic  alloc_valid_q;
-  tag_t  alloc_tag_q;
-  logic  end_valid_q;
-  tag_t  end_tag_q;
-  logic  end_quar_out_q;
-  logic  result_valid_q;
-  node_t result_node_q;
-  logic  result_tmo_q;
+  logic alloc_valid_q;
+  tag_t alloc_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_q <= 1'b0;
-      alloc_tag_q <= '0;
-      end_valid_q <= 1'b0;
-      end_tag_q <= '0;
-      end_quar_out_q <= 1'b0;
-      result_valid_q <= 1'b0;
-      result_node_q <= '0;
-      result_tmo_q <= 1'b0;
-      cpl_valid_q <= 1'b0;
-      cpl_q <= '0;
+      alloc_tag_q   <= '0;
     end else begin
       alloc_valid_q <= start_go;
-      alloc_tag_q <= next_pick[TagW-1:0];
-      end_valid_q <= end_pick[TagW];
-      end_tag_q <= end_pick[TagW-1:0];
-      end_quar_out_q <= end_quar_q[end_pick[TagW-1:0]];
-      result_valid_q <= res_pick[TagW];
-      result_node_q <= slot_q[res_pick[TagW-1:0]].node;
-      result_tmo_q <= res_tmo_q[res_pick[TagW-1:0]];
-      if (cpl_load) begin
-        cpl_valid_q <= 1'b1;
-        cpl_q.host <= cpl_slot.host;
-        cpl_q.ring <= cpl_slot.ring;
-        cpl_q.ticket <= cpl_slot.ticket;
-        cpl_q.code <= cpl_slot.code;
-        cpl_q.has_data <= cpl_slot.has_data;
-        cpl_q.data <= cpl_slot.has_data ? cpl_slot.value : '0;
-      end else if (ext_load) begin
-        cpl_valid_q <= 1'b1;
-        cpl_q <= ext_cpl_i;
-      end else if (cpl_ready_i) begin
-        cpl_valid_q <= 1'b0;
-      end
+      alloc_tag_q   <= st_tag;
     end
   end
 
   assign alloc_valid_o = alloc_valid_q;
-  assign alloc_tag_o = alloc_tag_q;
-  assign end_valid_o = end_valid_q;
-  assign end_tag_o = end_tag_q;
-  assign end_quarantine_o = end_quar_out_q;
-  assign result_valid_o = result_valid_q;
-  assign result_node_o = result_node_q;
-  assign result_timeout_o = result_tmo_q;
-  assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o = cpl_q;
+  assign alloc_tag_o   = alloc_tag_q;
 
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      case (slot_q[t].state)
-        SlotWait: tag_view_o[t].state = TagWaiting;
-        SlotQuar: tag_view_o[t].state = TagQuarantine;
-        default:  tag_view_o[t].state = TagFree;
-      endcase
-      tag_view_o[t].bcast = slot_q[t].step == StepBcast;
-      tag_view_o[t].node = slot_q[t].node;
-      tag_view_o[t].host = slot_q[t].host;
-      tag_view_o[t].op = pkt_op_of(slot_q[t].step, slot_q[t].op);
-      tag_view_o[t].seq = slot_q[t].seq;
-      tag_view_o[t].addr = slot_q[t].phase_addr;
-    end
-  end
+  mpsn_engine_view u_view (
+      .slot_i    (slot_q),
+      .tag_view_o(tag_view_o)
+  );
 
   // ===========================================================================
   // Assertions
@@ -865,18 +796,20 @@ module mpsn_engine_table
   `MPSN_ASSERT(QuarantineNeverMatched,
                evt_valid_i && evt_slot.state == SlotQuar |-> !rx_final && !rx_unserved, clk_i,
                rst_ni)
-  `MPSN_ASSERT(BusyCoversPhase,
-               start_go && !start_bcast |-> busy[start_slot.host][start_slot.node], clk_i, rst_ni)
+  `MPSN_ASSERT(BusyCoversPhase, start_go && st_slot.op != OpBroadcast |-> busy[st_host][st_node],
+               clk_i, rst_ni)
   `MPSN_ASSERT(
       AdmitToFreePair,
       admit_valid_i && admit_ready_o && !(admit_req_i.op inside {OpPoll, OpBroadcast}) |-> !busy[admit_req_i.host][admit_req_i.node],
       clk_i, rst_ni)
   `MPSN_ASSERT(
       SyncNotDuringStart,
-      rx_final && fin_sync && start_go |-> evt_slot.host != start_slot.host || evt_slot.node != start_slot.node,
+      rx_final && fin_sync && start_go |-> evt_slot.host != st_host || evt_slot.node != st_node,
       clk_i, rst_ni)
-  `MPSN_ASSERT(CplHeldUntilTaken, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o),
-               clk_i, rst_ni)
+  `MPSN_ASSERT(
+      EndSentQuarantined,
+      rx_final && take_valid_i && take_tag_i == evt_tag && slot_q[evt_tag].attempts != '0 |-> end_quar_d[evt_tag],
+      clk_i, rst_ni)
   `MPSN_ASSERT(
       TakeOnlyPending,
       take_valid_i |-> slot_q[take_tag_i].state == SlotWait && slot_q[take_tag_i].tx_pending,

@@ -44,6 +44,8 @@ module mpsn_recovery
   localparam int unsigned StrikeW = 4;
   localparam logic [StrikeW-1:0] StrikeMax = '1;
   localparam logic [TimeW-1:0] ElapsedMax = '1;
+  localparam int unsigned HalfW = 12;
+  localparam int unsigned UpperW = ClockW - HalfW;
 
   // ===========================================================================
   // Time base
@@ -131,9 +133,21 @@ module mpsn_recovery
   assign fire_deadline = pick_valid_q && pick_waiting_q && pick_due && !pick_touched;
   assign fire_release = pick_valid_q && pick_quarantine_q && pick_due && !pick_touched;
 
-  assign alloc_when = now_q + ClockW'(attempt_time_i);
-  assign end_when = now_q + ClockW'(quarantine_time_i);
-  assign next_when = pick_when_q + ClockW'(pick_period_q);
+  // The sums are split in halves with the upper half added for both carries,
+  // so the adders stay short on the path into the tag timers
+  function automatic logic [ClockW-1:0] split_add(logic [ClockW-1:0] base, logic [TimeW-1:0] span);
+    logic [HalfW:0] low;
+    logic [UpperW-1:0] high;
+    logic [UpperW-1:0] high_carry;
+    low = {1'b0, base[HalfW-1:0]} + {1'b0, span[HalfW-1:0]};
+    high = base[ClockW-1:HalfW] + UpperW'(span[TimeW-1:HalfW]);
+    high_carry = base[ClockW-1:HalfW] + UpperW'(span[TimeW-1:HalfW]) + UpperW'(1);
+    return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
+  endfunction
+
+  assign alloc_when = split_add(now_q, attempt_time_i);
+  assign end_when   = split_add(now_q, quarantine_time_i);
+  assign next_when  = split_add(pick_when_q, pick_period_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,7 +274,7 @@ module mpsn_recovery
     resync_d  = resync_q;
     down_d    = down_q;
     elapsed_d = elapsed_q;
-    unique case (resync_q)
+    case (resync_q)
       ResyncReset: begin
         resync_d = ResyncStart;
       end
@@ -286,6 +300,9 @@ module mpsn_recovery
           resync_d = ResyncStart;
         end
       end
+      default: begin
+        resync_d = ResyncStart;
+      end
     endcase
   end
 
@@ -301,8 +318,27 @@ module mpsn_recovery
     end
   end
 
+  // ===========================================================================
+  // Quarantine after reset
+  // ===========================================================================
+
+  // An answer to a packet sent before a controller reset can still be on the
+  // ring, so no tag is allocated until a quarantine time has passed
+  logic [TimeW-1:0] settle_q;
+  logic             settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q  <= '0;
+      settled_q <= 1'b0;
+    end else if (!settled_q) begin
+      settle_q  <= settle_q + TimeW'(1);
+      settled_q <= settle_q >= quarantine_time_i;
+    end
+  end
+
   assign flush_o     = (resync_q == ResyncStart);
-  assign ring_up_o   = (resync_q == ResyncUp);
+  assign ring_up_o   = (resync_q == ResyncUp) && settled_q;
   assign ring_down_o = down_q;
   assign resync_o    = (resync_q != ResyncUp);
 
@@ -325,5 +361,6 @@ module mpsn_recovery
   `MPSN_ASSERT(OneEventPerCycle, !(deadline_valid_o && release_valid_o), clk_i, rst_ni)
   `MPSN_ASSERT(FlushStartsBusy, flush_o |=> flush_busy_i, clk_i, rst_ni)
   `MPSN_ASSERT(UpNotDown, ring_up_o |-> !ring_down_o, clk_i, rst_ni)
+  `MPSN_ASSERT(AllocSum, alloc_when == now_q + ClockW'(attempt_time_i), clk_i, rst_ni)
 
 endmodule

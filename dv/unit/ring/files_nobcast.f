@@ -4,6 +4,10 @@ rtl/ctrl/mpsn_engine_pkg.sv
 rtl/common/mpsn_delin.sv
 rtl/ctrl/mpsn_engine_queue.sv
 rtl/ctrl/mpsn_engine_pairs.sv
+rtl/ctrl/mpsn_engine_start.sv
+rtl/ctrl/mpsn_engine_events.sv
+rtl/ctrl/mpsn_engine_notice.sv
+rtl/ctrl/mpsn_engine_view.sv
 rtl/ctrl/mpsn_engine_table.sv
 rtl/ctrl/mpsn_engine_send.sv
 rtl/ctrl/mpsn_engine_poll.sv

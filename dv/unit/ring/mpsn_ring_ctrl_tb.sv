@@ -20,6 +20,8 @@ module mpsn_ring_ctrl_tb #(
   localparam int AnyCode = -1;
   // the node may still hold an abandoned poll read of the host
   localparam int OkOrBusy = -2;
+  // a phase cut short may end before or after its first transmission
+  localparam int NotSentOrTimeout = -3;
   localparam int TickDiv = 64;
 
   string                       test_name;
@@ -277,6 +279,15 @@ module mpsn_ring_ctrl_tb #(
               fail($sformatf(
                    "host %0d ticket %0d ended %s, expected OK or BUSY", h, t, cpl.code.name()));
             end
+          end else if (expected[h][t] == NotSentOrTimeout) begin
+            if (!(cpl.code inside {CplNotSent, CplTimeout})) begin
+              fail($sformatf(
+                   "host %0d ticket %0d ended %s, expected NOT_SENT or TIMEOUT",
+                   h,
+                   t,
+                   cpl.code.name()
+                   ));
+            end
           end else if (expected[h][t] != AnyCode) begin
             if (int'(cpl.code) != expected[h][t]) begin
               fail($sformatf(
@@ -373,7 +384,7 @@ module mpsn_ring_ctrl_tb #(
   endtask
 
   task automatic directed(host_t host, host_op_e op, node_t node, reg_addr_t addr, word_t data,
-                          cpl_code_e code, int expect_data = -1);
+                          cpl_code_e code, int expect_data = -1, int expect_code = -100);
     host_req_t r;
     r = '0;
     r.host = host;
@@ -382,7 +393,7 @@ module mpsn_ring_ctrl_tb #(
     r.addr = addr;
     r.data = data;
     r.mask = '1;
-    submit(r, int'(code), expect_data);
+    submit(r, (expect_code == -100) ? int'(code) : expect_code, expect_data);
     repeat (2) @(posedge clk);
     wait_idle();
   endtask
@@ -469,6 +480,10 @@ module mpsn_ring_ctrl_tb #(
     int        span;
     word_t     init;
     reg_addr_t shared;
+
+    // The first read waits for the quarantine after reset, which would cut
+    // the short polls below
+    repeat (QuarantineTime + 32) @(posedge clk);
 
     // never matches, ends at its timeout
     for (int timeout = 0; timeout < 6; timeout += 5) begin
@@ -668,6 +683,120 @@ module mpsn_ring_ctrl_tb #(
     submit(r, code);
   endfunction
 
+  // A phase that ends TIMEOUT or NOT_SENT leaves its pair to be synced again
+  task automatic expect_sync(host_t host, node_t node, int unsigned previous, string text);
+    if (u_ring.syncs[node][host] != previous + 1) begin
+      fail($sformatf(
+           "%s: %0d sync ops to node %0d, expected %0d",
+           text,
+           u_ring.syncs[node][host],
+           node,
+           previous + 1
+           ));
+    end
+  endtask
+
+  task automatic run_unsync();
+    int unsigned previous;
+    int unsigned pendings_before;
+
+    // timeout on a node that leaves its requests unserved
+    directed(0, OpWrite, 1, 16'h0050, 32'h5050_0001, CplOk);
+    previous = u_ring.syncs[1][0];
+    u_ring.deaf_node = 1;
+    directed(0, OpWrite, 1, 16'h0050, 32'h5050_0002, CplTimeout);
+    u_ring.deaf_node = -1;
+    directed(0, OpWrite, 1, 16'h0050, 32'h5050_0003, CplOk);
+    expect_sync(0, 1, previous, "after TIMEOUT");
+
+    // a budget shorter than the wait for a transmission slot
+    directed(0, OpWrite, 2, 16'h0051, 32'h5151_0001, CplOk);
+    previous = u_ring.syncs[2][0];
+    cfg.attempt_time = 2;
+    cfg.retry_limit = 0;
+    directed(0, OpWrite, 2, 16'h0051, 32'h5151_0002, CplOk, -1, NotSentOrTimeout);
+    cfg.attempt_time = AttemptTime;
+    cfg.retry_limit  = RetryLimit;
+    repeat (QuarantineTime) @(posedge clk);
+    directed(0, OpWrite, 2, 16'h0051, 32'h5151_0003, CplOk);
+    expect_sync(0, 2, previous, "after a phase cut short");
+
+    // an access that outlasts its phase, so the next sync op is answered
+    // PENDING until the access completes
+    directed(1, OpWrite, 3, 16'h0052, 32'h5252_0001, CplOk);
+    previous = u_ring.syncs[3][1];
+    pendings_before = u_ring.sync_pendings;
+    u_ring.slow_node = 3;
+    u_ring.slow_delay = (RetryLimit + 1) * AttemptTime + AttemptTime / 2;
+    submit_write(1, 3, 16'h0052, 32'h5252_0002, int'(CplTimeout));
+    submit_write(1, 3, 16'h0052, 32'h5252_0003, int'(CplOk));
+    repeat (2) @(posedge clk);
+    wait_idle();
+    expect_sync(1, 3, previous, "after an access that outlasted its phase");
+    if (u_ring.sync_pendings == pendings_before) begin
+      fail("no sync op was answered PENDING while the queue entry was occupied");
+    end
+    if (u_ring.reg_read(3, 16'h0052) != 32'h5252_0003) begin
+      fail($sformatf("node 3 holds %h after both writes", u_ring.reg_read(3, 16'h0052)));
+    end
+  endtask
+
+  // Broadcast records in doubt: a NO_RECORD acknowledgement, and the wrap of
+  // the broadcast number
+  task automatic run_bcast_sync();
+    ticket_t     ticket;
+    int unsigned previous[64];
+    int          span;
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      directed(0, OpWrite, node_t'(n), 16'h8001, 32'h4, CplOk);
+    end
+
+    // 64 broadcasts after the last sync need none
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      previous[n] = u_ring.syncs[n][0];
+    end
+    for (int i = 0; i < 64; i++) begin
+      bcast_req(0, 2, 16'h0060, 32'hBC00_0000 + i, num_nodes, CplOk, num_nodes, ticket);
+      wait_idle();
+    end
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      if (u_ring.syncs[n][0] != previous[n]) begin
+        fail($sformatf("node %0d synced within 64 broadcasts", n));
+      end
+    end
+
+    // the 65th syncs every node first
+    bcast_req(0, 2, 16'h0060, 32'hBC00_0040, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      expect_sync(0, node_t'(n), previous[n], "broadcast 65");
+      previous[n] = u_ring.syncs[n][0];
+    end
+    expect_bcast(members_of(2), 16'h0060, 32'hBC00_0040);
+
+    // A node reset loses its broadcast record and the first attempt is lost,
+    // so its retry is acknowledged NO_RECORD and the broadcast ends at once.
+    u_ring.reset_node(1);
+    u_ring.spoil_bcast = 1'b1;
+    bcast_req(0, 2, 16'h0061, 32'hBC01_0001, num_nodes, CplPartial, -1, ticket);
+    wait_idle();
+    span = int'(done_cycle[0][int'(ticket)]) - int'(accept_cycle[0][int'(ticket)]);
+    if (span >= (RetryLimit + 1) * AttemptTime) begin
+      fail($sformatf("PARTIAL after %0d cycles, not at the NO_RECORD acknowledgement", span));
+    end
+    if (status.bcast_map[1]) begin
+      fail("the NO_RECORD acknowledgement was counted");
+    end
+
+    // every node synced again before the next broadcast, which reaches node 1
+    bcast_req(0, 2, 16'h0061, 32'hBC01_0002, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      expect_sync(0, node_t'(n), previous[n], "after PARTIAL");
+    end
+    expect_bcast(members_of(2), 16'h0061, 32'hBC01_0002);
+  endtask
+
   // Controller reset in mid-traffic, the ring keeps its records
   task automatic core_reset();
     host_cpl_t lost_cpl;
@@ -783,7 +912,7 @@ module mpsn_ring_ctrl_tb #(
       "unserved": begin
         absent_pct = 20;
       end
-      "ops", "shared", "poll", "bcast": begin
+      "ops", "shared", "poll", "bcast", "unsync", "bcast_sync": begin
       end
       "bcast_absent": begin
         fail_limit = 2;
@@ -821,6 +950,8 @@ module mpsn_ring_ctrl_tb #(
       "poll": run_poll();
       "bcast": run_bcast();
       "bcast_absent": run_bcast_absent();
+      "unsync": run_unsync();
+      "bcast_sync": run_bcast_sync();
       "throughput": run_throughput();
       "reset": run_reset();
       default: begin
@@ -883,6 +1014,48 @@ module mpsn_ring_ctrl_tb #(
       $fatal(1, "%0d errors", errors);
     end
     $finish;
+  end
+
+  // ===========================================================================
+  // Tag checks
+  // ===========================================================================
+
+  // No tag is allocated within the quarantine time after a controller reset,
+  // and a phase that had two attempts on the ring ends in quarantine
+  int unsigned reset_end_cycle = 0;
+  int          attempts            [NumTags];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_end_cycle <= cycles;
+      for (int t = 0; t < NumTags; t++) begin
+        attempts[t] = 0;
+      end
+    end else begin
+      if (u_dut.alloc_valid) begin
+        if (cycles - reset_end_cycle < QuarantineTime) begin
+          fail($sformatf(
+               "tag %0d allocated %0d cycles after a reset",
+               u_dut.alloc_tag,
+               cycles - reset_end_cycle
+               ));
+        end
+        attempts[u_dut.alloc_tag] = 0;
+      end
+      if (u_dut.u_engine.take_valid) begin
+        attempts[u_dut.u_engine.take_tag]++;
+      end
+      if (u_dut.evt_valid && u_dut.evt.kind == RxUnserved) begin
+        attempts[u_dut.evt.hdr.tag]--;
+      end
+      if (u_dut.end_valid && attempts[u_dut.end_tag] > 1 && !u_dut.end_quarantine) begin
+        fail($sformatf(
+             "tag %0d ended after %0d attempts without quarantine",
+             u_dut.end_tag,
+             attempts[u_dut.end_tag]
+             ));
+      end
+    end
   end
 
   // ===========================================================================

@@ -30,6 +30,13 @@ module mpsn_ring_model
   int unsigned crc_error_pct = 30;
   // this node applies broadcasts but its acknowledgements are lost
   int          mute_node = -1;
+  // this node leaves requests unserved, as if it were absent
+  int          deaf_node = -1;
+  // the next access of this node takes slow_delay cycles
+  int          slow_node = -1;
+  int unsigned slow_delay = 0;
+  // the next broadcast reaches every node with a bad CRC-16
+  bit          spoil_bcast = 1'b0;
 
   // ===========================================================================
   // Statistics
@@ -45,6 +52,8 @@ module mpsn_ring_model
   int unsigned unserved = 0;
   int unsigned late_accesses = 0;
   int unsigned double_applied = 0;
+  int unsigned sync_pendings = 0;
+  int unsigned no_records = 0;
 
   // ===========================================================================
   // Node state
@@ -56,6 +65,8 @@ module mpsn_ring_model
     bit         valid;
     bit         done;
     seq_t       seq;
+    pkt_op_e    op;
+    reg_addr_t  addr;
     node_code_e code;
     word_t      data;
   } record_t;
@@ -79,6 +90,7 @@ module mpsn_ring_model
   entry_t                         entry     [MaxNodes] [NumHosts];
   bcast_record_t                  brecord   [MaxNodes] [NumHosts];
   word_t                          group_mask[MaxNodes];
+  int unsigned                    syncs     [MaxNodes] [NumHosts];
   word_t                          regs      [int];
   int unsigned                    write_seen[longint];
   logic          [8*PktBytes-1:0] pool      [       $];
@@ -143,6 +155,30 @@ module mpsn_ring_model
     bits[8*(PktBytes-1-position)+bit_index] ^= 1'b1;
   endfunction
 
+  // A sync op drops the host's responses still waiting for insertion
+  function automatic void drop_waiting(int node, int host);
+    logic [8*PktBytes-1:0] kept[$];
+    hdr_t                  hdr;
+    foreach (pool[i]) begin
+      hdr = pool[i][8*PktBytes-1-:8*HdrBytes];
+      if (!(int'(hdr.node) == node && int'(hdr.host) == host)) begin
+        kept.push_back(pool[i]);
+      end
+    end
+    pool = kept;
+  endfunction
+
+  // Ring-side reset of one node: records, queue and broadcast records lost
+  function automatic void reset_node(int node);
+    for (int h = 0; h < NumHosts; h++) begin
+      record[node][h].valid = 1'b0;
+      record[node][h].done = 1'b0;
+      entry[node][h].valid = 1'b0;
+      brecord[node][h].valid = 1'b0;
+      brecord[node][h].applied = 1'b0;
+    end
+  endfunction
+
   // ===========================================================================
   // Request decision
   // ===========================================================================
@@ -164,71 +200,98 @@ module mpsn_ring_model
     rec = record[node][host];
 
     if (hdr.op == PktSync) begin
-      if (!rec.valid) begin
-        rec.valid = 1'b1;
-        rec.seq   = hdr.seq;
-        rec.done  = 1'b0;
+      // rule 1, PENDING while the host's queue entry is occupied
+      if (entry[node][host].valid) begin
+        answer = response(1'b0, NodeOk, 1'b0, '0);
+        sync_pendings++;
+      end else begin
+        if (!rec.valid) begin
+          rec.valid = 1'b1;
+          rec.seq   = hdr.seq;
+          rec.done  = 1'b0;
+        end
+        brecord[node][host].valid = 1'b1;
+        brecord[node][host].applied = 1'b0;
+        brecord[node][host].seq = seq_t'(hdr.addr);
+        drop_waiting(node, host);
+        syncs[node][host]++;
+        sync_rec = '0;
+        sync_rec.valid = rec.valid;
+        sync_rec.done = rec.done;
+        sync_rec.seq = rec.seq;
+        answer = response(1'b1, NodeOk, 1'b0, word_t'(sync_rec));
       end
-      brecord[node][host].valid = 1'b1;
-      brecord[node][host].applied = 1'b0;
-      brecord[node][host].seq = seq_t'(hdr.addr);
-      sync_rec = '0;
-      sync_rec.valid = rec.valid;
-      sync_rec.done = rec.done;
-      sync_rec.seq = rec.seq;
-      answer = response(1'b1, NodeOk, 1'b0, word_t'(sync_rec));
     end else if (entry[node][host].valid && entry[node][host].hdr.seq == hdr.seq) begin
+      // rule 2
+      if (!rec.valid || rec.seq != hdr.seq) begin
+        rec.done = 1'b0;
+      end
+      rec.valid = 1'b1;
       rec.seq = hdr.seq;
-      answer  = response(1'b0, NodeOk, 1'b0, '0);
+      rec.op = hdr.op;
+      rec.addr = hdr.addr;
+      answer = response(1'b0, NodeOk, 1'b0, '0);
       pendings++;
     end else if (hdr.retry && !rec.valid) begin
-      rec.valid = 1'b1;
-      rec.seq = hdr.seq;
-      rec.done = 1'b0;
+      // rule 3, the record stays invalid until a sync op
       answer = response(1'b1, NodeNoRecord, 1'b0, '0);
-    end else if (hdr.retry && rec.seq == hdr.seq && rec.done) begin
+      no_records++;
+    end else if (hdr.retry && rec.seq == hdr.seq && rec.op == hdr.op && rec.addr == hdr.addr &&
+                 rec.done) begin
+      // rule 4, refusals included
       answer = response(1'b1, rec.code, 1'b1, rec.data);
       replays++;
-    end else if (hdr.addr[15]) begin
-      rec.valid = 1'b1;
-      rec.seq   = hdr.seq;
-      rec.done  = 1'b1;
-      if (hdr.addr == 16'h8000 && hdr.op == PktRead) begin
-        rec.code = NodeOk;
-        rec.data = {16'h0000, 8'h01, 2'b00, hdr.node};
-      end else if (hdr.addr == 16'h8001 && hdr.op inside {PktRead, PktWrite}) begin
-        rec.code = NodeOk;
-        rec.data = group_mask[node];
-        if (hdr.op == PktWrite) begin
-          group_mask[node] = req.word0;
-        end
-      end else begin
-        rec.code = NodeBadReg;
-        rec.data = '0;
-      end
-      answer = response(1'b1, rec.code, 1'b0, rec.data);
-    end else if (entry[node][host].valid) begin
-      rec.valid = 1'b1;
-      rec.seq = hdr.seq;
-      rec.done = 1'b0;
-      answer = response(1'b1, NodeBusy, 1'b0, '0);
-      busies++;
     end else begin
       rec.valid = 1'b1;
       rec.seq = hdr.seq;
-      rec.done = 1'b0;
-      entry[node][host].valid = 1'b1;
-      entry[node][host].bcast = 1'b0;
-      entry[node][host].hdr = rsp_hdr;
-      entry[node][host].word0 = req.word0;
-      entry[node][host].word1 = req.word1;
-      entry[node][host].due = now + longint'($urandom_range(access_max, access_min));
-      if (chance(late_ppm)) begin
-        entry[node][host].due = now + longint'(late_delay);
-        late_accesses++;
+      rec.op = hdr.op;
+      rec.addr = hdr.addr;
+      if (hdr.addr[15]) begin
+        // rule 5
+        rec.done = 1'b1;
+        if (hdr.addr == 16'h8000 && hdr.op == PktRead) begin
+          rec.code = NodeOk;
+          rec.data = {16'h0000, 8'h01, 2'b00, hdr.node};
+        end else if (hdr.addr == 16'h8001 && hdr.op inside {PktRead, PktWrite}) begin
+          rec.code = NodeOk;
+          rec.data = group_mask[node];
+          if (hdr.op == PktWrite) begin
+            group_mask[node] = req.word0;
+          end
+        end else begin
+          rec.code = NodeBadReg;
+          rec.data = '0;
+        end
+        if (hdr.op == PktWrite) begin
+          rec.data = '0;
+        end
+        answer = response(1'b1, rec.code, 1'b0, rec.data);
+      end else if (entry[node][host].valid) begin
+        // rule 6, the refusal is kept for a retry
+        rec.done = 1'b1;
+        rec.code = NodeBusy;
+        rec.data = '0;
+        answer   = response(1'b1, NodeBusy, 1'b0, '0);
+        busies++;
+      end else begin
+        // rule 9
+        rec.done = 1'b0;
+        entry[node][host].valid = 1'b1;
+        entry[node][host].bcast = 1'b0;
+        entry[node][host].hdr = rsp_hdr;
+        entry[node][host].word0 = req.word0;
+        entry[node][host].word1 = req.word1;
+        entry[node][host].due = now + longint'($urandom_range(access_max, access_min));
+        if (node == slow_node) begin
+          entry[node][host].due = now + longint'(slow_delay);
+          slow_node = -1;
+        end else if (chance(late_ppm)) begin
+          entry[node][host].due = now + longint'(late_delay);
+          late_accesses++;
+        end
+        answer = response(1'b0, NodeOk, 1'b0, '0);
+        pendings++;
       end
-      answer = response(1'b0, NodeOk, 1'b0, '0);
-      pendings++;
     end
     record[node][host] = rec;
     return build(rsp_hdr, answer);
@@ -271,9 +334,12 @@ module mpsn_ring_model
         brecord[node][host].applied = 1'b1;
       end
       if (node != mute_node) begin
-        pool.push_back(build(e.hdr, response(1'b1, code, 1'b0, old)));
+        pool.push_back(build(e.hdr, response(1'b1, code, 1'b0, '0)));
       end
       return;
+    end
+    if (e.hdr.op == PktWrite) begin
+      old = '0;
     end
     if (record[node][host].valid && record[node][host].seq == e.hdr.seq) begin
       record[node][host].done = 1'b1;
@@ -345,6 +411,11 @@ module mpsn_ring_model
       corrupt(bits);
       fwd_errors++;
     end
+    if (spoil_bcast && bits[8*PktBytes-1-:2] == KindBroadcast) begin
+      bits[0] ^= 1'b1;
+      spoil_bcast = 1'b0;
+      hit = 1'b1;
+    end
 
     hdr = bits[8*PktBytes-1-:8*HdrBytes];
     seed = crc16_hdr(hdr);
@@ -357,7 +428,7 @@ module mpsn_ring_model
       broadcast(hdr, wire_payload ^ scramble_key(seed));
     end
     if (hec_good && hdr.kind == KindRequest) begin
-      if (int'(hdr.node) >= int'(num_nodes)) begin
+      if (int'(hdr.node) >= int'(num_nodes) || int'(hdr.node) == deaf_node) begin
         unserved++;
       end else if (crc_good) begin
         bits = serve(hdr, wire_payload ^ scramble_key(seed));
@@ -413,6 +484,7 @@ module mpsn_ring_model
           entry[n][h].valid = 1'b0;
           brecord[n][h].valid = 1'b0;
           brecord[n][h].applied = 1'b0;
+          syncs[n][h] = 0;
         end
       end
     end else begin

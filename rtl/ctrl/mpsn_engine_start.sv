@@ -1,0 +1,160 @@
+// =============================================================================
+// mpsn_engine_start.sv : phase start pick and pair lookups
+// =============================================================================
+
+`include "mpsn_assert.svh"
+
+module mpsn_engine_start
+  import mpsn_pkg::*;
+  import mpsn_engine_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input slot_t [ NumTags-1:0] slot_i,
+    input logic  [ NumTags-1:0] next_tags_i,
+    input logic                 ring_up_i,
+    input logic                 ring_down_i,
+    input logic  [NumNodes-1:0] failed_i,
+    input logic  [NumHosts-1:0] sync_any_i,
+    input node_t [NumHosts-1:0] sync_node_i,
+    input logic                 sync_stale_i,
+
+    // Pair lookup
+    output host_t lookup_host_o,
+    output node_t lookup_node_o,
+    input  seq_t  lookup_seq_i,
+    input  seq_t  lookup_bseq_i,
+
+    // Registered decision
+    output logic      go_o,
+    output logic      refuse_o,
+    output tag_t      tag_o,
+    output host_t     host_o,
+    output node_t     node_o,
+    output step_e     step_o,
+    output seq_t      seq_o,
+    output seq_t      pair_seq_o,
+    output seq_t      bseq_o,
+    output reg_addr_t phase_addr_o,
+    output cpl_code_e refuse_code_o
+);
+
+  // ===========================================================================
+  // Stage one, tag pick
+  // ===========================================================================
+
+  logic [TagW:0] pick_q;
+  logic [TagW:0] pick_d;
+  logic          pick_valid;
+  tag_t          pick_tag;
+
+  always_comb begin
+    pick_d = '0;
+    for (int t = NumTags - 1; t >= 0; t--) begin
+      if (next_tags_i[t]) begin
+        pick_d = {1'b1, tag_t'(t)};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+    end else begin
+      pick_q <= pick_d;
+    end
+  end
+
+  // The pick is one cycle old, so it is checked again against the candidates
+  assign pick_tag   = pick_q[TagW-1:0];
+  assign pick_valid = pick_q[TagW] && next_tags_i[pick_tag];
+
+  // ===========================================================================
+  // Stage two, checks and lookups
+  // ===========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  slot_t slot;
+  // verilator lint_on UNUSEDSIGNAL
+  logic bcast;
+  step_e step;
+  node_t node;
+  logic down;
+  logic fail;
+  logic go;
+  seq_t seq;
+  reg_addr_t phase_addr;
+
+  logic [HostSlots-1:0] sync_any;
+  node_t [HostSlots-1:0] sync_node;
+
+  assign sync_any = HostSlots'(sync_any_i);
+  assign sync_node = {($bits(node_t) * HostSlots)'(sync_node_i)};
+  assign slot = slot_i[pick_tag];
+  assign bcast = slot.op == OpBroadcast;
+
+  // A broadcast first syncs every node of the ring that is neither synced for
+  // its host nor failed, one node per phase
+  assign step = !bcast ? slot.step : sync_any[slot.host] ? StepSync : StepBcast;
+  assign node = !bcast ? slot.node : sync_any[slot.host] ? sync_node[slot.host] : slot.group;
+  assign down = pick_valid && ring_down_i;
+  assign fail = pick_valid && !ring_down_i && ring_up_i && !bcast && failed_i[slot.node];
+  assign go = pick_valid && !ring_down_i && ring_up_i && !fail && !(bcast && sync_stale_i);
+
+  assign lookup_host_o = slot.host;
+  assign lookup_node_o = node;
+
+  always_comb begin
+    case (step)
+      StepSync: begin
+        seq = lookup_seq_i;
+        phase_addr = reg_addr_t'(lookup_bseq_i);
+      end
+      StepBcast: begin
+        seq = lookup_bseq_i + 1'b1;
+        phase_addr = slot.addr;
+      end
+      default: begin
+        seq = lookup_seq_i + 1'b1;
+        phase_addr = slot.addr;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      go_o          <= 1'b0;
+      refuse_o      <= 1'b0;
+      tag_o         <= '0;
+      host_o        <= '0;
+      node_o        <= '0;
+      step_o        <= StepSync;
+      seq_o         <= '0;
+      pair_seq_o    <= '0;
+      bseq_o        <= '0;
+      phase_addr_o  <= '0;
+      refuse_code_o <= CplOk;
+    end else begin
+      go_o          <= go;
+      refuse_o      <= down || fail;
+      tag_o         <= pick_tag;
+      host_o        <= slot.host;
+      node_o        <= node;
+      step_o        <= step;
+      seq_o         <= seq;
+      pair_seq_o    <= lookup_seq_i;
+      bseq_o        <= lookup_bseq_i;
+      phase_addr_o  <= phase_addr;
+      refuse_code_o <= down ? CplRingDown : CplNodeFailed;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `MPSN_ASSERT(GoOrRefuse, !(go_o && refuse_o), clk_i, rst_ni)
+  `MPSN_ASSERT(PickIsNext, pick_valid |-> slot.state == SlotNext, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(GoKnown, {go_o, refuse_o}, clk_i, rst_ni)
+
+endmodule
