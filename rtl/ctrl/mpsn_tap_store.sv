@@ -164,11 +164,19 @@ module mpsn_tap_store
   // ===========================================================================
 
   logic [TapSlots-1:0] newly_done;
+  logic [TapSlots-1:0] fetch_match;
+  logic [TapSlots-1:0] fetch_take;
   logic                reset_seen;
   logic                fetch_hit;
 
   assign reset_seen = send_reset_q || core_in_reset_i;
   assign fetch_hit  = fetch_done_i && fetch_i.valid;
+
+  always_comb begin
+    for (int k = 0; k < TapSlots; k++) begin
+      fetch_match[k] = fetch_hit && fetch_i.result.slot == slot_t'(k) && fetch_i.gen == gen_q[k];
+    end
+  end
 
   always_comb begin
     state_d       = state_q;
@@ -180,6 +188,7 @@ module mpsn_tap_store
     has_data_d    = has_data_q;
     data_d        = data_q;
     newly_done    = '0;
+    fetch_take    = '0;
 
     for (int k = 0; k < TapSlots; k++) begin
       case (state_q[k])
@@ -192,13 +201,22 @@ module mpsn_tap_store
           end
         end
 
-        // Handed over, or caught by a core reset after the core took it
+        // Handed over, or caught by a core reset after the core took it. A
+        // request that the core completes at once can have its result cross
+        // back on the same edge as its acceptance, so that result is taken here.
         StoreSend: begin
           if (xfer_abort_i || (xfer_done_i && !xfer_accepted_i)) begin
             state_d[k] = StoreFree;
           end else if (accepted) begin
             ticket_d[k] = next_ticket_q;
-            if (reset_seen) begin
+            if (fetch_match[k]) begin
+              state_d[k]    = StoreDone;
+              code_d[k]     = fetch_i.result.code;
+              has_data_d[k] = fetch_i.result.has_data;
+              data_d[k]     = fetch_i.result.data;
+              newly_done[k] = 1'b1;
+              fetch_take[k] = 1'b1;
+            end else if (reset_seen) begin
               state_d[k]    = StoreDone;
               code_d[k]     = CplCoreReset;
               has_data_d[k] = expect_data_q[k];
@@ -212,12 +230,13 @@ module mpsn_tap_store
 
         // A completion that arrives with the core reset is kept
         StoreWait: begin
-          if (fetch_hit && fetch_i.result.slot == slot_t'(k) && fetch_i.gen == gen_q[k]) begin
+          if (fetch_match[k]) begin
             state_d[k]    = StoreDone;
             code_d[k]     = fetch_i.result.code;
             has_data_d[k] = fetch_i.result.has_data;
             data_d[k]     = fetch_i.result.data;
             newly_done[k] = 1'b1;
+            fetch_take[k] = 1'b1;
           end else if (core_in_reset_i) begin
             state_d[k]    = StoreDone;
             code_d[k]     = CplCoreReset;
@@ -300,6 +319,11 @@ module mpsn_tap_store
   // ===========================================================================
 
   logic [TapSlots-1:0] in_send;
+  logic                fetch_after_reset;
+
+  // A result can still cross after its entry was ended by a core reset
+  assign fetch_after_reset = done[fetch_i.result.slot] &&
+      code_q[fetch_i.result.slot] == CplCoreReset;
 
   always_comb begin
     for (int k = 0; k < TapSlots; k++) begin
@@ -316,6 +340,7 @@ module mpsn_tap_store
   `MPSN_ASSERT(OldestUnique, any_done |-> $onehot(oldest), clk_i, rst_ni)
   `MPSN_ASSERT(PopDone, pop |-> state_q[oldest_slot] == StoreDone, clk_i, rst_ni)
   `MPSN_ASSERT(NoCaptureWithUpdate, update_i |-> !capture_i, clk_i, rst_ni)
+  `MPSN_ASSERT(FetchKept, fetch_hit |-> fetch_take != '0 || fetch_after_reset, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(StoreStateKnown, state_q, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(AnswerKnown, {xfer_done_i, xfer_abort_i, fetch_done_i}, clk_i, rst_ni)
 
@@ -329,6 +354,7 @@ module mpsn_tap_store
   end
 
   `MPSN_COVER(FetchInCoreReset, fetch_hit && core_in_reset_i, clk_i, rst_ni)
+  `MPSN_COVER(FetchWithAcceptance, fetch_hit && accepted, clk_i, rst_ni)
   `MPSN_COVER(StoreFull, !any_free, clk_i, rst_ni)
   `MPSN_COVER(RefusedWhileSending, update_i && sending_q, clk_i, rst_ni)
 

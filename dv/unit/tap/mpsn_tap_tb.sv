@@ -131,6 +131,7 @@ module mpsn_tap_tb;
   bit                       hold_cpl = 1'b0;
   int                       latency_max = 600;
   bit                       host_reset_seen = 1'b0;
+  bit                       fast_cpl = 1'b0;
 
   always @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -162,7 +163,7 @@ module mpsn_tap_tb;
           fail($sformatf("request with host %0d", req.host));
         end
         entry.request = req;
-        entry.due     = cycle + $urandom_range(2, 20);
+        entry.due     = fast_cpl ? cycle : cycle + $urandom_range(2, 20);
         queue[req.ring].push_back(entry);
         pushes.push_back(req);
       end
@@ -170,7 +171,7 @@ module mpsn_tap_tb;
       for (int r = 0; r < NumRings; r++) begin
         if (!hold_admit[r] && queue[r].size() != 0 && queue[r][0].due <= cycle) begin
           entry     = queue[r].pop_front();
-          entry.due = cycle + $urandom_range(4, latency_max);
+          entry.due = fast_cpl ? cycle : cycle + $urandom_range(4, latency_max);
           flight.push_back(entry);
         end
         ready_next[r] = (queue[r].size() < QueueCap);
@@ -617,6 +618,24 @@ module mpsn_tap_tb;
     end
     hold_cpl = 1'b0;
     drain(400);
+
+    // Completion in the cycle after the push, so that its fetch answer can
+    // cross back on the same TCK edge as the acceptance
+    $display("%0t: Completion in the cycle after the push", $time);
+    fast_cpl = 1'b1;
+    for (int i = 0; i < 48; i++) begin
+      host_req_t request;
+      request = random_request(-1);
+      if (i % 3 == 0) begin
+        request.op = OpInvalid;
+      end else if (i % 3 == 1) begin
+        request.op = OpRelease;
+      end
+      #($urandom_range(0, 19) * 1ns);
+      submit_expect(request, 1'b1, "fast completion");
+      drain(20);
+    end
+    fast_cpl = 1'b0;
 
     // Core reset with requests held in the core
     $display("%0t: Core reset with requests held in the core", $time);
