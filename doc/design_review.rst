@@ -48,7 +48,7 @@ The findings of the architecture review are listed below.
      - Reservation is checked at tag allocation and a reserve waits for the
        other hosts' tags on the node ("Controller Behaviour", Tags and
        sequence numbers; "Ordering and Outcome").
-     - planned: tb_reserve_vs_admitted, not yet run
+     - ``tb_reserve_vs_admitted`` passed
    * - DR-04
      - Writes waiting for one busy node fill all 16 tags and starve the
        other hosts.
@@ -72,8 +72,8 @@ The findings of the architecture review are listed below.
        with its reset code ("Resets").
      - ``cdc_handshake_random_1``, ``cdc_handshake_random_2``,
        ``bridge_random_1`` and ``bridge_random_2`` passed; ``mpsn_msg`` for
-       the node ring-side reset with an access held across it, not passed
-       (run past its time limit)
+       the node ring-side reset with an access held across it passed
+       (``msg_one_host``, ``msg_node_reset``)
    * - DR-07
      - After a controller reset sequence numbers restart and a retry matches
        a stale record, so a write is answered done and never applied.
@@ -81,8 +81,8 @@ The findings of the architecture review are listed below.
      - Pairs start unsynchronized and a sync op precedes the first request
        ("Controller Behaviour", Tags and sequence numbers; "Node Behaviour",
        The record). The model found the rule incomplete (M-1, M-3, M-7).
-     - ``mpsn_msg``, not passed (run past its time limit); planned:
-       tb_ctrl_reset_stale_record, not yet run
+     - ``mpsn_msg`` passed (``msg_one_host``, ``msg_ctrl_reset``);
+       ``tb_ctrl_reset_stale_record`` passed
    * - DR-08
      - TAP requests in flight at a core reset never complete, and a TAP
        reset reissues an old ticket.
@@ -103,15 +103,15 @@ The findings of the architecture review are listed below.
      - One queue per host and ring, and ``RING_DOWN`` for a ring that is
        down ("Controller Behaviour", Tags and sequence numbers and
        Resynchronization).
-     - planned: tb_ring_down_isolation, not yet run
+     - ``tb_ring_down_isolation`` passed
    * - DR-11
      - A request waiting for a slot on a ring that is down has no deadline
        and hangs.
      - high
      - Deadlines start at tag allocation and an unsent tag ends
        ``NOT_SENT`` ("Host Requests and Completions", Retry budget).
-     - ``mpsn_table`` passed; ``mpsn_msg`` not passed (run past its time
-       limit, and M-3); planned: ring_not_sent_ring_down, not yet run
+     - ``mpsn_table`` passed; ``mpsn_msg`` passed (``msg_one_host``,
+       ``msg_ctrl_reset``, ``msg_node_reset``); planned: ring_not_sent_ring_down, not yet run
    * - DR-12
      - After a byte slip the lock stays on the old phase until ALPHA bad
        headers, well past the resynchronization target.
@@ -157,8 +157,8 @@ The cases of the second review are listed below.
      - Every node records every good broadcast, marking non-members not
        applied ("Node Behaviour", Broadcast). The fix is incomplete (M-2,
        M-4).
-     - ``node_bcast`` passed; ``mpsn_msg``, not passed (run past its time
-       limit)
+     - ``node_bcast`` passed; ``mpsn_msg`` passed for one node
+       (``msg_one_host``)
    * - DR-16
      - A write accepted by the instrument just before its clock stopped is
        answered ``STALLED`` on retry and then takes effect, so software
@@ -168,8 +168,8 @@ The cases of the second review are listed below.
        ends ``TIMEOUT`` ("Node Behaviour", Conversion; "Instrument Bridge";
        "Host Requests and Completions", Completion codes). Related holes
        remain (M-5, M-6).
-     - ``node_bridge`` passed; ``mpsn_msg``, not passed (run past its time
-       limit)
+     - ``node_bridge`` passed; ``mpsn_msg`` passed (``msg_one_host``,
+       ``msg_ctrl_reset``, ``msg_node_reset``)
    * - DR-17
      - A broadcast of another host in flight overwrites a node after a
        reserve completes.
@@ -183,8 +183,8 @@ The cases of the second review are listed below.
      - high
      - A sync op makes a valid record, not done, and sets the broadcast
        record ("Node Behaviour", The record).
-     - ``node_reset_sync_retry`` passed; ``mpsn_msg``, not passed (run past
-       its time limit)
+     - ``node_reset_sync_retry`` passed; ``mpsn_msg`` passed
+       (``msg_one_host``, ``msg_node_reset``)
    * - DR-19
      - Repeated write data forms a good header at a false byte phase, and
        after a byte slip the lock can move there.
@@ -197,11 +197,13 @@ The cases of the second review are listed below.
 Protocol Model Findings
 =======================
 
-The protocol models found the faults below in the specification as written.
-Each is modelled with its proposed fix behind a ``FIX_`` constant of the
-model. Rows marked reasoning were found while writing the model, and the
-model run that should show them hit another fault first. None of the fixes
-is in the interface specification yet.
+The protocol models found the faults below in the first text of the
+specification. Each fix is now in the interface specification and in the
+models, where a ``FIX_`` constant set to false restores the first text. The
+last column names the model, and the target of ``make -C dv/protocol`` that
+shows the counterexample with the fix off. With every fix on, the models
+found no further fault at the sizes given in the README of
+``dv/protocol``.
 
 .. list-table::
    :header-rows: 1
@@ -210,24 +212,26 @@ is in the interface specification yet.
    * - ID
      - Failing case
      - Severity
-     - Proposed fix
+     - Fix
      - Found by
    * - M-1
      - Host 0 sends a sync op and the controller is reset before the answer
        returns. The first phase after the reset takes the same tag and
        accepts the old answer as its own.
      - high
-     - Every tag starts quarantined after a core reset ("Resets").
-     - ``mpsn_msg``
+     - No tag is allocated until ``QUARANTINE_TIME`` has passed after a core
+       reset ("Controller Behaviour", Tags and sequence numbers).
+     - ``mpsn_msg``, ``m1``
    * - M-2
      - A node is reset, then the first attempt of a broadcast to its group is
        lost. The retry is acknowledged ``NO_RECORD`` and the acknowledgement
        is counted, so the broadcast ends ``OK`` and was never written.
      - high
      - Only an ``OK`` acknowledgement is counted. Any other code ends the
-       broadcast ``PARTIAL`` and marks the ring unsynchronized for the host's
-       broadcasts ("Controller Behaviour", Matching).
-     - ``mpsn_msg``
+       broadcast ``PARTIAL``, which makes the host's broadcasts
+       unsynchronized ("Node Behaviour", Broadcast; "Controller Behaviour",
+       Tags and sequence numbers).
+     - ``mpsn_msg``, ``m2``
    * - M-3
      - An rmw read is done with seq s, its compare-and-write (s+1) ends
        ``NOT_SENT`` or ``TIMEOUT`` without reaching the node, and the next
@@ -238,19 +242,19 @@ is in the interface specification yet.
      - A phase that ends ``TIMEOUT`` or ``NOT_SENT`` makes its pair
        unsynchronized, and the record keeps the op and register address,
        which rule 4 also compares ("Controller Behaviour", Tags and sequence
-       numbers; "Node Behaviour", Conversion). Only the first part is
-       modelled.
-     - ``mpsn_msg``
+       numbers; "Node Behaviour", Conversion and The record).
+     - ``mpsn_msg``, ``m3``
    * - M-4
      - A non-member misses the broadcast numbers of a whole wrap because
        each broadcast is corrupted after its members. A later broadcast to
        its group with the old number is corrupted before it, and its retry
        matches the stale applied record.
      - high
-     - Before a host's broadcast number returns to the value of its last
-       broadcast synchronization, every node of the ring is synchronized
-       again ("Controller Behaviour", Tags and sequence numbers).
-     - reasoning, modelled as ``FIX_BWRAP``
+     - The host's broadcasts become unsynchronized after 64 broadcasts
+       since the last synchronization ("Controller Behaviour", Tags and
+       sequence numbers).
+     - reasoning. The message model has one node and does not reach the
+       case (``m4``, run by hand only).
    * - M-5
      - An access of seq s is held in a stalled bridge, the phase ends
        ``TIMEOUT`` and the next request s+1 is answered ``BUSY``. When s
@@ -259,16 +263,16 @@ is in the interface specification yet.
      - high
      - A completing access sets the record done only while the record
        still holds its sequence number ("Node Behaviour", The record).
-     - reasoning, modelled as ``FIX_DONE_SEQ``
+     - ``mpsn_msg``, ``m5``, with the fix of M-3 also off, because that
+       fix alone holds the next request behind a sync op
    * - M-6
      - A write is answered ``STALLED`` (or ``BUSY``) while its retry is
        already on the ring. The controller ends it as not applied, the retry
        reaches the node after the bridge recovers and is queued and applied.
      - high
-     - A FINAL refusal is cached as the done answer of its request, so a
-       later attempt is answered from the cache ("Node Behaviour", The
-       record).
-     - ``mpsn_msg``
+     - A refusal is cached as the done answer of its request, so a later
+       attempt is answered from the cache ("Node Behaviour", The record).
+     - ``mpsn_msg``, ``m6``
    * - M-7
      - A broadcast access is held on a stopped instrument clock across a
        controller reset. After the reset the sync op restarts the broadcast
@@ -276,15 +280,15 @@ is in the interface specification yet.
        new broadcast with the same number.
      - high
      - A sync op is answered PENDING while the host's queue entry is
-       occupied, and drops the host's pending response from the insertion
-       path ("Node Behaviour", The record).
-     - ``mpsn_msg``
+       occupied, and drops the host's response still waiting for insertion
+       ("Node Behaviour", Conversion and The record).
+     - ``mpsn_msg``, ``m7``
    * - M-8
      - The transmitter takes a retransmission in the cycle in which the
        first answer is accepted. The phase counted one transmission, so the
        tag is freed without quarantine and the second answer matches the next
        phase on the tag.
      - high
-     - A send taken in the cycle a phase ends counts toward
-       ``end_quarantine`` (architecture, Engine and recovery manager).
-     - ``mpsn_table``
+     - An attempt that the transmitter takes in the cycle the phase ends
+       counts as sent ("Controller Behaviour", Quarantine and fail-fast).
+     - ``mpsn_table``, ``m8``

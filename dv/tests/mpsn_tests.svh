@@ -2136,6 +2136,782 @@ task automatic test_m6_refusal();
 endtask
 
 // =============================================================================
+// Review findings at the top level
+// =============================================================================
+
+// Instrument writes of one value at a node, from a cycle on
+function automatic int applied_count(int r, int n, logic [31:0] data, longint unsigned from = 0);
+  int count;
+  count = 0;
+  for (int i = 0; i < inst_log[r][n].size(); i++) begin
+    if (inst_log[r][n][i].write && inst_log[r][n][i].data == data && inst_log[r][n][i].at >= from) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Cycle of the last instrument write of one value at a node, 0 if none
+function automatic longint unsigned applied_at(int r, int n, logic [31:0] data);
+  longint unsigned at;
+  at = 0;
+  for (int i = 0; i < inst_log[r][n].size(); i++) begin
+    if (inst_log[r][n][i].write && inst_log[r][n][i].data == data) begin
+      at = inst_log[r][n][i].at;
+    end
+  end
+  return at;
+endfunction
+
+// Transmissions of a write of host h carrying one value, with the retries
+function automatic int write_attempts(int h, int r, int n, logic [31:0] data, output int retries);
+  int count;
+  count   = 0;
+  retries = 0;
+  for (int i = 0; i < tx_req[r][n].size(); i++) begin
+    if (int'(tx_req[r][n][i].hdr.host) == h && tx_req[r][n][i].hdr.op == PktWrite
+        && tx_req[r][n][i].plain[63:32] == data) begin
+      count++;
+      if (tx_req[r][n][i].hdr.retry) begin
+        retries++;
+      end
+    end
+  end
+  return count;
+endfunction
+
+// Waits for a request of host h and op to node r.n sent from a cycle on
+task automatic wait_host_request(int h, int r, int n, int op, longint unsigned since, int limit,
+                                 output bit found);
+  longint unsigned start;
+  start = cycle;
+  found = 1'b0;
+  while (!found) begin
+    for (int i = 0; i < tx_req[r][n].size(); i++) begin
+      if (tx_req[r][n][i].at >= since && int'(tx_req[r][n][i].hdr.op) == op
+          && int'(tx_req[r][n][i].hdr.host) == h) begin
+        found = 1'b1;
+      end
+    end
+    if (found) begin
+      break;
+    end
+    if (cycle - start > limit) begin
+      tb_error($sformatf("no request of host %0d op %0d to node %0d.%0d within %0d cycles", h,
+                         op, r, n, limit));
+      break;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// A pair left unsynchronized continues with a sync op. The FINAL of that sync
+// returns the node's record, and the write that follows carries the number
+// after the returned one ("Node Behaviour", The record).
+function automatic void check_sync_then_write(int h, int r, int n, longint unsigned since,
+                                              logic [31:0] data, string what,
+                                              output logic [8:0] record, output int seq);
+  mon_pkt_t sync;
+  mon_pkt_t write;
+  bit       have_sync;
+  bit       have_write;
+  bit       have_record;
+  record      = '0;
+  seq         = -1;
+  have_sync   = 1'b0;
+  have_write  = 1'b0;
+  have_record = 1'b0;
+  env.expect_sync_first(h, r, n, since, what);
+  for (int i = 0; i < tx_req[r][n].size() && !have_write; i++) begin
+    mon_pkt_t req;
+    req = tx_req[r][n][i];
+    if (int'(req.hdr.host) != h || req.at < since) begin
+      continue;
+    end
+    if (!have_sync && req.hdr.op == PktSync) begin
+      sync      = req;
+      have_sync = 1'b1;
+    end else if (have_sync && req.hdr.op == PktWrite && !req.hdr.retry
+                 && req.plain[63:32] == data) begin
+      write      = req;
+      have_write = 1'b1;
+    end
+  end
+  if (!have_sync || !have_write) begin
+    tb_error($sformatf("%s: no sync op followed by the write of %08h to node %0d.%0d", what, data,
+                       r, n));
+    return;
+  end
+  seq = int'(write.hdr.seq);
+  for (int k = 0; k < rx_fin[r][n].size(); k++) begin
+    mon_pkt_t rsp;
+    rsp = rx_fin[r][n][k];
+    if (int'(rsp.hdr.host) == h && rsp.hdr.op == PktSync && rsp.hdr.tag == sync.hdr.tag
+        && rsp.hdr.seq == sync.hdr.seq && rsp.at > sync.at && rsp.at < write.at) begin
+      if (rsp.plain[62:59] != NodeOk) begin
+        tb_error($sformatf("%s: sync op answered with node code %0d", what, rsp.plain[62:59]));
+      end
+      record      = rsp.plain[24:16];
+      have_record = 1'b1;
+    end
+  end
+  if (!have_record) begin
+    tb_error($sformatf("%s: the write left before a FINAL of its sync op came back", what));
+    return;
+  end
+  tb_note($sformatf("%s: sync proposed %0d, record valid %0d done %0d seq %0d, write seq %0d",
+                    what, sync.hdr.seq, record[8], record[7], record[6:0], seq));
+  if (!record[8]) begin
+    tb_error($sformatf("%s: the sync op returned an invalid record", what));
+  end
+  if (write.hdr.seq != 7'(record[6:0] + 7'd1)) begin
+    tb_error($sformatf("%s: write seq %0d after a sync that returned seq %0d", what, seq,
+                       record[6:0]));
+  end
+endfunction
+
+// -----------------------------------------------------------------------------
+// DR-03: a reserve against sequencer writes already admitted
+// -----------------------------------------------------------------------------
+
+// Sequencer writes go to one node on a slow instrument, and an APB reserve of
+// that node follows the first of them onto the ring. The reserve completes
+// after the admitted write, the rest end RESERVED and nothing of host 2 lands
+// after the reserve.
+task automatic test_reserve_vs_admitted();
+  localparam int Ring  = 0;
+  localparam int Node  = 1;
+  localparam int Count = 6;
+  // Cycles from the reserve's push to its wait in the engine
+  localparam int PushLatency = 64;
+  seq_entry_t      list [$];
+  mpsn_txn         rsv;
+  mpsn_txn         rel;
+  int              code     [Count];
+  bit              finished [Count];
+  int              done_count;
+  int              first_refused;
+  longint unsigned since;
+  longint unsigned pushed;
+  longint unsigned completed_by;
+  longint unsigned start;
+  bit              found;
+  bit              in_flight;
+  logic [31:0]     status;
+  init_controller();
+  env.model.clean = 1'b0;
+
+  for (int i = 0; i < Count; i++) begin
+    list.push_back(seq_entry(OpWrite, Ring, Node, 16'(InstScratch) + 16'h40 + 16'(i),
+                             unique_data()));
+    finished[i] = 1'b0;
+    code[i]     = -1;
+  end
+  seq_load(0, list);
+  env.csr_write(RegSeqRange, {7'h0, 9'(Count - 1), 7'h0, 9'h0});
+  inst_ack_delay[Ring][Node] = 400;
+
+  // Reserve pushed once the first sequencer write is on the ring
+  since = cycle;
+  env.csr_write(RegSeqCtrl, 32'h1);
+  wait_host_request(HostSeqId, Ring, Node, int'(PktWrite), since, 20000, found);
+  rsv = env.make(OpReserve, Ring, Node, 16'h0);
+  env.issue(rsv);
+  pushed = rsv.push_at;
+
+  // Both completion queues are read back to back, so a completion is seen a
+  // few cycles after it is written
+  done_count = 0;
+  start      = cycle;
+  while ((!rsv.done || done_count < Count) && cycle - start < 200000) begin
+    bit          got;
+    int          index;
+    int          entry_code;
+    int          ring;
+    bit          has_data;
+    logic [31:0] data;
+    if (!rsv.done) begin
+      env.pop_completion(got);
+    end
+    env.seq_pop(got, index, entry_code, ring, has_data, data);
+    if (!got) begin
+      continue;
+    end
+    if (index >= Count || finished[index]) begin
+      tb_error($sformatf("sequencer completion for entry %0d, not outstanding", index));
+      continue;
+    end
+    finished[index] = 1'b1;
+    code[index]     = entry_code;
+    done_count++;
+    begin
+      mpsn_txn t;
+      string   msg;
+      t          = env.make(OpWrite, Ring, Node, list[index].addr, list[index].data);
+      t.host     = HostSeqId;
+      t.ticket   = index;
+      t.done     = 1'b1;
+      t.code     = entry_code;
+      t.has_data = has_data;
+      t.cpl_data = data;
+      t.cpl_at   = cycle;
+      t.allowed  = CodeOk | (1 << CplReserved);
+      if (ring != Ring) begin
+        tb_error($sformatf("entry %0d completed on ring %0d", index, ring));
+      end
+      msg = env.model.check(t);
+      if (msg != "") begin
+        tb_error($sformatf("entry %0d %s code %s: %s", index, t.describe(), code_name(entry_code),
+                           msg));
+      end
+    end
+  end
+  if (!rsv.done || done_count < Count) begin
+    tb_error($sformatf("reserve done %0d, %0d of %0d sequencer writes completed", rsv.done,
+                       done_count, Count));
+  end
+  completed_by = rsv.cpl_at;
+  tb_note($sformatf("reserve pushed at %0d, seen complete at %0d, sequencer codes %p", pushed,
+                    completed_by, code));
+
+  // Outcomes: the admitted writes OK, then RESERVED in acceptance order
+  first_refused = Count;
+  for (int i = 0; i < Count; i++) begin
+    if (code[i] == CplReserved && first_refused == Count) begin
+      first_refused = i;
+    end
+    if (i >= first_refused && code[i] != CplReserved) begin
+      tb_error($sformatf("entry %0d ended %s after entry %0d ended RESERVED", i,
+                         code_name(code[i]), first_refused));
+    end
+  end
+  if (first_refused == 0 || first_refused == Count) begin
+    tb_error($sformatf("%0d sequencer writes ended OK before the reserve, the case was not reached",
+                       first_refused));
+  end
+
+  // The first write was in flight when the reserve was pushed
+  in_flight = 1'b0;
+  for (int k = 0; k < rx_fin[Ring][Node].size(); k++) begin
+    if (int'(rx_fin[Ring][Node][k].hdr.host) == HostSeqId
+        && rx_fin[Ring][Node][k].hdr.op == PktWrite && rx_fin[Ring][Node][k].at > pushed) begin
+      in_flight = 1'b1;
+    end
+  end
+  if (!in_flight) begin
+    tb_error("no sequencer write was answered after the reserve was pushed, the case was not reached");
+  end
+
+  // Every host-2 tag ended before the reserve completed, none was allocated
+  // while it waited, and nothing of host 2 went to the node after it
+  for (int k = 0; k < rx_fin[Ring][Node].size(); k++) begin
+    if (int'(rx_fin[Ring][Node][k].hdr.host) == HostSeqId
+        && rx_fin[Ring][Node][k].at >= completed_by) begin
+      tb_error($sformatf("host-2 answer %s at %0d, after the reserve completed",
+                         hdr_str(rx_fin[Ring][Node][k].hdr), rx_fin[Ring][Node][k].at));
+    end
+  end
+  for (int i = 0; i < tx_req[Ring][Node].size(); i++) begin
+    mon_pkt_t req;
+    req = tx_req[Ring][Node][i];
+    if (int'(req.hdr.host) != HostSeqId) begin
+      continue;
+    end
+    if (req.at >= completed_by) begin
+      tb_error($sformatf("host-2 request %s sent at %0d, after the reserve completed",
+                         hdr_str(req.hdr), req.at));
+    end else if (!req.hdr.retry && req.at > pushed + PushLatency) begin
+      tb_error($sformatf("host-2 request %s allocated at %0d while the reserve waited",
+                         hdr_str(req.hdr), req.at));
+    end
+  end
+  env.csr_expect(RegReserved + 8 * Ring, 32'h1 << Node);
+
+  // Writes applied once before the reserve, the refused ones never
+  wait_cycles(4000);
+  for (int i = 0; i < Count; i++) begin
+    int applied;
+    applied = applied_count(Ring, Node, list[i].data);
+    if (code[i] == CplOk && applied != 1) begin
+      tb_error($sformatf("entry %0d ended OK and was applied %0d times", i, applied));
+    end
+    if (code[i] == CplReserved && applied != 0) begin
+      tb_error($sformatf("entry %0d ended RESERVED and was applied %0d times", i, applied));
+    end
+    if (applied != 0 && applied_at(Ring, Node, list[i].data) >= completed_by) begin
+      tb_error($sformatf("entry %0d applied at %0d, after the reserve completed at %0d", i,
+                         applied_at(Ring, Node, list[i].data), completed_by));
+    end
+  end
+
+  // After the release the sequencer reaches the node again
+  rel = env.make(OpRelease, Ring, Node, 16'h0);
+  env.issue(rel);
+  env.wait_done(rel);
+  env.csr_expect(RegReserved + 8 * Ring, 32'h0);
+  inst_ack_delay[Ring][Node] = -1;
+  start = cycle;
+  do begin
+    env.csr_read(RegSeqStatus, status);
+  end while (!status[3] && cycle - start < 20000);
+  list.delete();
+  list.push_back(seq_entry(OpWrite, Ring, Node, 16'(InstScratch) + 16'h4F, unique_data()));
+  seq_load(Count, list);
+  env.csr_write(RegSeqRange, {7'h0, 9'(Count), 7'h0, 9'(Count)});
+  env.csr_write(RegSeqCtrl, 32'h1);
+  begin
+    bit          got;
+    int          index;
+    int          entry_code;
+    int          ring;
+    bit          has_data;
+    logic [31:0] data;
+    got   = 1'b0;
+    start = cycle;
+    while (!got && cycle - start < 40000) begin
+      env.seq_pop(got, index, entry_code, ring, has_data, data);
+    end
+    if (!got || index != Count || entry_code != CplOk) begin
+      tb_error($sformatf("sequencer write after the release: completion %0d index %0d code %s",
+                         got, index, code_name(entry_code)));
+    end
+  end
+  wait_cycles(200);
+  if (applied_count(Ring, Node, list[0].data) != 1) begin
+    tb_error("the sequencer write after the release was not applied once");
+  end
+  env.model.add_maybe(Ring, Node, 1'b1, list[0].addr[14:0], list[0].data);
+  random_traffic(4'b0001, 60, CodeOk);
+  env.drain();
+endtask
+
+// -----------------------------------------------------------------------------
+// DR-07: a controller reset against the node's record of a done write
+// -----------------------------------------------------------------------------
+
+// A write is done at the node, then the controller is reset. The first write
+// after the quarantine has its first attempt corrupted on the link into the
+// node, so its retry meets the record of the write before the reset.
+task automatic test_ctrl_reset_stale_record();
+  localparam int Ring = 0;
+  localparam int Node = 2;
+  localparam int Quarantine = 32'h1000;
+  logic [15:0]     addr;
+  logic [31:0]     prior_data;
+  logic [31:0]     fresh_data;
+  logic [8:0]      record;
+  int              old_seq;
+  int              new_seq;
+  int              retries;
+  int              attempts;
+  int unsigned     corrupted;
+  longint unsigned release_at;
+  longint unsigned since;
+  mpsn_txn         t;
+  mpsn_txn         back;
+  init_controller();
+  env.model.clean = 1'b0;
+  addr = 16'(InstScratch) + 16'h20;
+
+  // The only write to the pair before the reset, done at the node
+  prior_data = unique_data();
+  env.write(Ring, Node, addr, prior_data);
+  env.drain();
+  old_seq = -1;
+  for (int i = 0; i < tx_req[Ring][Node].size(); i++) begin
+    if (tx_req[Ring][Node][i].hdr.host == HostApb && tx_req[Ring][Node][i].hdr.op == PktWrite
+        && tx_req[Ring][Node][i].plain[63:32] == prior_data) begin
+      old_seq = int'(tx_req[Ring][Node][i].hdr.seq);
+    end
+  end
+  if (old_seq < 0) begin
+    tb_error("the write before the reset was not seen on the ring");
+  end
+
+  // Core reset, then the quarantine time
+  core_reset_pulse(30, release_at);
+  env.csr_write(RegNodeCount, {8'(Nodes3), 8'(Nodes2), 8'(Nodes1), 8'(Nodes0)});
+  wait_rings_sync(40000);
+  while (cycle < release_at + Quarantine + 64) begin
+    @(posedge clk);
+  end
+
+  // First attempt of the next write corrupted in its payload. The fault is
+  // armed after the sync op has passed the link, because it takes the next
+  // request header to the node.
+  corrupted = link_corrupted[Ring][Node];
+  fresh_data = unique_data();
+  since     = cycle;
+  t         = env.make(OpWrite, Ring, Node, addr, fresh_data);
+  fork
+    begin
+      bit found;
+      wait_host_request(HostApb, Ring, Node, int'(PktSync), since, 20000, found);
+      link_ctl[Ring][Node].corrupt_kind   = int'(KindRequest);
+      link_ctl[Ring][Node].corrupt_node   = Node;
+      link_ctl[Ring][Node].corrupt_offset = 9;
+      link_ctl[Ring][Node].corrupt_cmd++;
+    end
+    begin
+      env.issue(t, 1'b1);
+      env.wait_done(t);
+    end
+  join
+  check_quiet_after_reset(release_at, Quarantine);
+
+  // Sync op first, then the write with the number after the record
+  check_sync_then_write(HostApb, Ring, Node, since, fresh_data,
+                        "first write after the core reset", record, new_seq);
+  if (record[7:0] != {1'b1, 7'(old_seq)}) begin
+    tb_error($sformatf("sync op returned record done %0d seq %0d, the write before the reset was seq %0d",
+                       record[7], record[6:0], old_seq));
+  end
+
+  // The corrupted first attempt was retried and applied exactly once
+  attempts = write_attempts(HostApb, Ring, Node, fresh_data, retries);
+  tb_note($sformatf("write before the reset seq %0d, write after seq %0d, %0d attempts, %0d corrupted",
+                    old_seq, new_seq, attempts, link_corrupted[Ring][Node] - corrupted));
+  if (link_corrupted[Ring][Node] != corrupted + 1 || retries == 0) begin
+    tb_error("the first attempt of the write was not corrupted and retried, the case was not reached");
+  end
+  if (applied_count(Ring, Node, fresh_data) != 1) begin
+    tb_error($sformatf("write after the core reset applied %0d times",
+                       applied_count(Ring, Node, fresh_data)));
+  end
+  env.read_wait(Ring, Node, addr, back);
+  if (back.done && back.cpl_data != fresh_data) begin
+    tb_error($sformatf("register reads %08h after the write of %08h", back.cpl_data,
+                       fresh_data));
+  end
+  random_traffic(4'b0001, 40, CodeOk);
+  env.drain();
+endtask
+
+// -----------------------------------------------------------------------------
+// DR-10: a ring that is down against traffic on the other rings
+// -----------------------------------------------------------------------------
+
+// Ring 2 carries garbage past DOWN_TIME while host 0 writes to it and keeps
+// the other rings busy. Ring 2's requests end RING_DOWN, or TIMEOUT when they
+// held a tag, and the other rings neither stall nor refuse a push.
+task automatic test_ring_down_isolation();
+  localparam int Down     = 2;
+  localparam int DownTime = 3000;
+  localparam int Span     = DownTime + 4000;
+  // Spacing of the pushes. Host 0 tickets wrap at 256, and ring 2's writes
+  // wait DOWN_TIME for their completion.
+  localparam int Spacing  = 24;
+  // Ring 2's writes held at once, so that the completion FIFO keeps entries
+  // for the other rings
+  localparam int LateMax  = 40;
+  mpsn_txn         early [$];
+  mpsn_txn         late  [$];
+  mpsn_txn         other [$];
+  int              late_refused;
+  int              late_waiting;
+  int              other_done_in_garbage;
+  int              iteration;
+  longint unsigned garbage_at;
+  longint unsigned left_sync_at;
+  longint unsigned down_at;
+  logic [31:0]     status;
+  logic [31:0]     value;
+  bit              got;
+  init_controller();
+  env.model.clean  = 1'b0;
+  env.budget_check = 1'b1;
+  env.csr_write(RegDownTime, 32'(DownTime));
+  env.csr_write(RegAttempt, 32'd1500);
+  env.csr_write(RegIrqStatus, 32'h7FF);
+  env.csr_write(RegIrqMask, 32'h1 << Down);
+  wait_cycles(4);
+  if (irq !== 1'b0) begin
+    tb_error("irq_o high before the ring went down");
+  end
+
+  // Pairs of ring 2 synchronized, then writes that hold their tags on slow
+  // instruments when the garbage starts
+  for (int n = 0; n < ring_nodes[Down]; n++) begin
+    env.read(Down, n, 16'(InstScratch));
+  end
+  env.drain();
+  slow_instruments(4'b1 << Down, 300);
+  for (int n = 0; n < ring_nodes[Down]; n++) begin
+    mpsn_txn t;
+    t = env.make(OpWrite, Down, n, 16'(InstScratch) + 16'h50, unique_data());
+    t.allowed = CodeOk | (1 << CplTimeout) | (1 << CplNotSent);
+    env.issue(t, 1'b1);
+    early.push_back(t);
+  end
+  foreach (early[i]) begin
+    bit found;
+    wait_host_request(HostApb, Down, early[i].node, int'(PktWrite), early[i].push_at, 20000, found);
+  end
+
+  // Garbage into the first node of ring 2, longer than the test needs
+  link_ctl[Down][0].garbage_len = 4 * Span;
+  link_ctl[Down][0].garbage_cmd++;
+  garbage_at = cycle;
+  left_sync_at = 0;
+  while (left_sync_at == 0 && cycle - garbage_at < 4000) begin
+    env.csr_read(RegRingStat + 4 * Down, status);
+    if (status[1:0] != DelinSync || status[5]) begin
+      left_sync_at = cycle;
+    end
+  end
+  if (left_sync_at == 0) begin
+    tb_error($sformatf("ring %0d still in SYNC 4000 cycles into the garbage, status %08h", Down,
+                       status));
+  end
+
+  // Ring 2's host-0 queue filled until a push is refused, within the
+  // completion entries the other rings need
+  late_refused = 0;
+  late_waiting = 0;
+  down_at      = 0;
+  iteration    = 0;
+  while (late_refused == 0 && late.size() < LateMax) begin
+    mpsn_txn t;
+    bit      ok;
+    t = env.make(OpWrite, Down, $urandom_range(0, ring_nodes[Down] - 1),
+                 16'(InstScratch) + 16'h51, unique_data());
+    t.allowed = 1 << CplRingDown;
+    env.try_window(t, ok);
+    if (ok) begin
+      late.push_back(t);
+    end else begin
+      late_refused++;
+    end
+  end
+  tb_note($sformatf("ring %0d queue took %0d writes, %s", Down, late.size(),
+                    late_refused != 0 ? "then refused a push" : "not full"));
+
+  // Traffic on every ring until well past DOWN_TIME
+  while (cycle - garbage_at < Span) begin
+    mpsn_txn t;
+    bit      ok;
+    int      r;
+    int      n;
+    iteration++;
+    if (iteration % 4 == 0) begin
+      int open;
+      open = 0;
+      foreach (late[i]) begin
+        open += !late[i].done;
+      end
+      if (open < LateMax) begin
+        t = env.make(OpWrite, Down, $urandom_range(0, ring_nodes[Down] - 1),
+                     16'(InstScratch) + 16'h51, unique_data());
+        t.allowed = 1 << CplRingDown;
+        env.try_window(t, ok);
+        if (ok) begin
+          late.push_back(t);
+        end else begin
+          late_refused++;
+        end
+      end
+    end else begin
+      do begin
+        r = $urandom_range(0, NumRings - 1);
+      end while (r == Down);
+      n = $urandom_range(0, ring_nodes[r] - 1);
+      if (iteration % 2 == 0) begin
+        t = env.make(OpWrite, r, n, pick_plain_reg(n), unique_data());
+        env.try_window(t, ok);
+      end else begin
+        t = env.make(OpRead, r, n, pick_read_reg(n));
+        env.try_push(t, ok);
+      end
+      if (ok) begin
+        other.push_back(t);
+      end else begin
+        tb_error($sformatf("push to ring %0d ended with pslverr while ring %0d was out of SYNC",
+                           r, Down));
+      end
+    end
+    do begin
+      env.pop_completion(got);
+    end while (env.pending.size() > 16);
+    wait_cycles(Spacing);
+    if (down_at == 0 && iteration % 8 == 0) begin
+      env.csr_read(RegRingStat + 4 * Down, status);
+      if (status[4]) begin
+        down_at = cycle;
+        foreach (late[i]) begin
+          late_waiting += !late[i].done;
+        end
+      end
+    end
+  end
+
+  // Other rings kept completing while ring 2 was out of SYNC
+  other_done_in_garbage = 0;
+  foreach (other[i]) begin
+    if (other[i].done && other[i].cpl_at < garbage_at + Span) begin
+      other_done_in_garbage++;
+    end
+    if (other[i].push_at < garbage_at + Span - 3000 && !other[i].done) begin
+      tb_error($sformatf("%s pushed at %0d not complete by %0d, ring %0d out of SYNC",
+                         other[i].describe(), other[i].push_at, garbage_at + Span, Down));
+    end
+  end
+  foreach (early[i]) begin
+    tb_note($sformatf("write to node %0d.%0d sent before the garbage ended %s", Down,
+                      early[i].node, code_name(early[i].code)));
+  end
+  tb_note($sformatf("ring %0d left SYNC %0d cycles and went down %0d cycles into the garbage; %0d other-ring requests completed meanwhile, %0d ring-%0d writes accepted (%0d waiting at the down), %0d refused",
+                    Down, left_sync_at - garbage_at, down_at - garbage_at, other_done_in_garbage,
+                    late.size(), Down, late_waiting, late_refused));
+  if (down_at == 0) begin
+    tb_error($sformatf("RING_STATUS[%0d] never reported the ring down", Down));
+  end else if (down_at < garbage_at + DownTime) begin
+    tb_error($sformatf("ring %0d reported down %0d cycles into the garbage, DOWN_TIME %0d", Down,
+                       down_at - garbage_at, DownTime));
+  end
+  if (late_waiting == 0 || late.size() == late_waiting) begin
+    tb_error("no ring-2 write waited for the down, or none came after it, the case was not reached");
+  end
+
+  // Ring 2's requests ended, the status and interrupt show the ring down
+  env.drain(60000);
+  foreach (late[i]) begin
+    if (applied_count(Down, late[i].node, late[i].data) != 0) begin
+      tb_error($sformatf("%s ended %s and was applied", late[i].describe(),
+                         code_name(late[i].code)));
+    end
+  end
+  for (int r = 0; r < NumRings; r++) begin
+    env.csr_read(RegRingStat + 4 * r, value);
+    if (r == Down && !value[4]) begin
+      tb_error($sformatf("RING_STATUS[%0d] %08h does not report the ring down", r, value));
+    end
+    if (r != Down && (value[4] || value[1:0] != DelinSync)) begin
+      tb_error($sformatf("RING_STATUS[%0d] %08h while ring %0d was down", r, value, Down));
+    end
+  end
+  env.csr_expect(RegIrqStatus, 32'h1 << Down, 32'hF);
+  if (irq !== 1'b1) begin
+    tb_error("irq_o low with the ring-down cause set and enabled");
+  end
+
+  // Garbage ended and the ring resynchronized by firmware
+  link_ctl[Down][0].garbage_len = 1;
+  link_ctl[Down][0].garbage_cmd++;
+  slow_instruments(4'b1 << Down, -1);
+  wait_cycles(200);
+  env.csr_write(RegRingCtrl, 32'h1 << Down);
+  wait_rings_sync(40000, 4'b1 << Down);
+  env.csr_write(RegIrqStatus, 32'h1 << Down);
+  env.budget_check = 1'b0;
+  random_traffic(4'hF, 120, CodeOk);
+  env.drain();
+endtask
+
+// -----------------------------------------------------------------------------
+// A phase that ends TIMEOUT leaves its pair unsynchronized
+// -----------------------------------------------------------------------------
+
+// Every request into one node is corrupted until the write's phase times out.
+// The link is then healed, and the next write to the node follows a sync op
+// and is applied exactly once.
+task automatic test_sync_after_timeout();
+  localparam int Ring = 3;
+  localparam int Node = 1;
+  logic [15:0]     addr;
+  logic [31:0]     done_data;
+  logic [31:0]     lost_data;
+  logic [31:0]     next_data;
+  logic [8:0]      record;
+  int              first_seq;
+  int              new_seq;
+  int              retries;
+  int              attempts;
+  int unsigned     corrupted;
+  int unsigned     issued;
+  bit              dropping;
+  longint unsigned since;
+  mpsn_txn         t;
+  mpsn_txn         back;
+  init_controller();
+  env.model.clean = 1'b0;
+  env.csr_write(RegAttempt, 32'd1500);
+  addr = 16'(InstScratch) + 16'h24;
+
+  // Pair synchronized by a write that is done at the node
+  done_data = unique_data();
+  env.write(Ring, Node, addr, done_data);
+  env.drain();
+  first_seq = -1;
+  for (int i = 0; i < tx_req[Ring][Node].size(); i++) begin
+    if (tx_req[Ring][Node][i].hdr.host == HostApb && tx_req[Ring][Node][i].hdr.op == PktWrite
+        && tx_req[Ring][Node][i].plain[63:32] == done_data) begin
+      first_seq = int'(tx_req[Ring][Node][i].hdr.seq);
+    end
+  end
+
+  // Every attempt of the next write corrupted until its phase ends
+  corrupted = link_corrupted[Ring][Node];
+  issued    = 0;
+  dropping  = 1'b1;
+  link_ctl[Ring][Node].corrupt_kind   = int'(KindRequest);
+  link_ctl[Ring][Node].corrupt_node   = Node;
+  link_ctl[Ring][Node].corrupt_offset = 9;
+  lost_data = unique_data();
+  t         = env.make(OpWrite, Ring, Node, addr, lost_data);
+  t.allowed = 1 << CplTimeout;
+  fork
+    begin
+      env.issue(t, 1'b1);
+      env.wait_done(t, 100000);
+      dropping = 1'b0;
+    end
+    while (dropping) begin
+      if (link_corrupted[Ring][Node] == corrupted + issued) begin
+        issued++;
+        link_ctl[Ring][Node].corrupt_cmd++;
+      end
+      @(posedge clk);
+    end
+  join
+
+  // Healed: the command still armed names a node that does not exist
+  link_ctl[Ring][Node].corrupt_node = MaxNodes - 1;
+  attempts = write_attempts(HostApb, Ring, Node, lost_data, retries);
+  tb_note($sformatf("write ended %s after %0d attempts, %0d corrupted", code_name(t.code),
+                    attempts, link_corrupted[Ring][Node] - corrupted));
+  if (attempts < 2 || link_corrupted[Ring][Node] - corrupted != attempts) begin
+    tb_error("not every attempt of the write was corrupted, the case was not reached");
+  end
+  if (applied_count(Ring, Node, lost_data) != 0) begin
+    tb_error("a write whose every attempt was corrupted was applied");
+  end
+
+  // Next write: sync op first, then applied exactly once
+  wait_cycles(100);
+  next_data = unique_data();
+  since = cycle;
+  env.write(Ring, Node, addr, next_data);
+  env.drain();
+  check_sync_then_write(HostApb, Ring, Node, since, next_data, "write after a TIMEOUT", record,
+                        new_seq);
+  if (record[7:0] != {1'b1, 7'(first_seq)}) begin
+    tb_error($sformatf("sync op returned record done %0d seq %0d, the last write done was seq %0d",
+                       record[7], record[6:0], first_seq));
+  end
+  if (applied_count(Ring, Node, next_data) != 1) begin
+    tb_error($sformatf("write after the TIMEOUT applied %0d times",
+                       applied_count(Ring, Node, next_data)));
+  end
+  env.read_wait(Ring, Node, addr, back);
+  if (back.done && back.cpl_data != next_data) begin
+    tb_error($sformatf("register reads %08h after the write of %08h", back.cpl_data, next_data));
+  end
+  env.csr_write(RegAttempt, 32'h1000);
+  random_traffic(4'b1000, 40, CodeOk);
+  env.drain();
+endtask
+
+// =============================================================================
 // Test selection
 // =============================================================================
 
@@ -2163,6 +2939,10 @@ task automatic run_test(string name);
     "m2_bcast_reset": test_m2_bcast_reset();
     "m6_refusal":    test_m6_refusal();
     "bcast_sync":    test_bcast_sync();
+    "reserve_vs_admitted":     test_reserve_vs_admitted();
+    "ctrl_reset_stale_record": test_ctrl_reset_stale_record();
+    "ring_down_isolation":     test_ring_down_isolation();
+    "sync_after_timeout":      test_sync_after_timeout();
     default:         tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
