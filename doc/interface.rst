@@ -347,7 +347,13 @@ Completion codes
 Every request ends with exactly one completion record (type
 ``host_cpl_t``) holding the host, ring, ticket, code and data. Every request
 that a host port accepts takes the next ticket of that host, including a
-request that ends at once. The record carries data (``has_data``) for a read or rmw that ends ``OK``,
+request that ends at once. Tickets are 8 bits wide and wrap. The sequencer
+never issues a ticket that is still outstanding. An APB or TAP ticket can be
+issued again while an older request with the same ticket is outstanding,
+when 256 later requests of that host were accepted meanwhile (a ring held
+down for its ``DOWN_TIME`` under heavy traffic can do this), so software
+that keeps requests outstanding that long also tells completions apart by
+ring. The record carries data (``has_data``) for a read or rmw that ends ``OK``,
 a poll that ends ``OK`` or ends ``POLL_TIMEOUT`` after at least one read
 completed, and a broadcast that ends ``OK`` or ``PARTIAL``, and no data
 otherwise (``CONFLICT`` included). A TAP completion ended by a core reset is
@@ -787,7 +793,7 @@ Offset  Name                 Access  Reset        Fields
 0x028   ``TICKET``           RO      0            [7:0] ticket of the next accepted APB request
 0x030   ``CPL_HEAD``         RO      0            [31] valid, [30] data follows, [27:24] code, [21:20] ring, [7:0] ticket
 0x034   ``CPL_DATA``         RO      0            data of the head entry
-0x038   ``CPL_LEVEL``        RO      0            [6:0] entries held, [14:8] entries reserved
+0x038   ``CPL_LEVEL``        RO      0            [7:0] entries held, [15:8] entries reserved
 0x040   ``ATTEMPT_TIME``     RW      0x0000_1000  [23:0] T in core cycles
 0x044   ``RETRY_LIMIT``      RW      3            [3:0] R
 0x048   ``QUARANTINE_TIME``  RW      0x0000_1000  [23:0] core cycles
@@ -825,9 +831,11 @@ retransmission, 6 phase timeout, 7 loss of SYNC.
 
 Reading ``CPL_HEAD`` when the head entry has no data pops it. When data
 follows, the entry stays until ``CPL_DATA`` is read, which pops it. Reading
-``CPL_HEAD`` with the FIFO empty returns zero. The completion FIFO holds 64
+``CPL_HEAD`` with the FIFO empty returns zero. The completion FIFO holds 128
 entries, and a request is accepted only when an entry can be reserved for
-its completion.
+its completion. The size lets four rings at 20 M writes/s each, about 60
+requests in flight, keep their queues and held completions without a
+refusal.
 
 Test Access Port
 ================
@@ -878,7 +886,10 @@ reset. TAP tickets count per accepted request and restart at 0 on
 ``trst_ni``. Completions are returned in the order they reach the TAP, and
 the order among completions ended together by a core reset is free. A
 completion ended by a core reset carries ``CORE_RESET``, ``has_data`` by op
-and zero data.
+and zero data. The oldest completion waiting in the core passes to the TCK
+side as soon as it arrives, whether TCK runs or not, so a later core reset
+leaves it with its own code. Further completions that arrive while TCK is
+stopped wait in the core and end ``CORE_RESET`` if the core is reset first.
 
 After a TAP reset the TAP's reservations are released, and the release is
 held until every request of the earlier session has completed, so an old

@@ -516,6 +516,84 @@ module mpsn_tap_tb;
     repeat (count) @(posedge clk);
   endtask
 
+  task automatic finish_test();
+    if (returned == 0) begin
+      fail("no completion returned");
+    end
+    $display("%0d completions checked, %0d CORE_RESET, %0d requests pushed", returned, core_resets,
+             pushes.size());
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Completions that arrive while TCK is stopped (+stopped_tck)
+  // ===========================================================================
+
+  localparam int StoppedRounds = 24;
+  localparam int StoppedIdle = 12;
+
+  // The port keeps one fetch waiting in the core, so a lone completion that
+  // arrives while TCK is stopped is already on its way to the TCK side. A
+  // core reset after it must leave its own code and data, not CORE_RESET.
+  task automatic stopped_tck_rounds();
+    logic [3:0] ir_captured;
+    int         first_returned;
+
+    to_logic_reset();
+    ir_scan(IrPacketCode, ir_captured);
+    status_scan();
+    first_returned = returned;
+
+    for (int round = 0; round < StoppedRounds; round++) begin
+      host_req_t request;
+
+      // One request held in the core, then TCK stopped in Run-Test/Idle
+      hold_cpl = 1'b1;
+      request  = random_request(-1);
+      if (round % 2 == 0) begin
+        request.op = OpRead;
+      end
+      submit_expect(request, 1'b1, "before stopping TCK");
+      if (expected.size() != 1) begin
+        fail($sformatf("%0d requests outstanding, expected one", expected.size()));
+      end
+      jtag_idle(StoppedIdle);
+
+      // Its completion reaches the port with TCK low
+      hold_cpl = 1'b0;
+      while (in_core() != 0) core_cycles(1);
+      core_cycles($urandom_range(20, 400));
+
+      // Core reset, still without TCK
+      rst_pin_n = 1'b0;
+      #($urandom_range(5, 200) * 1ns);
+      rst_pin_n = 1'b1;
+      core_cycles(10);
+
+      // The first scan must see the reset, or the round checked nothing
+      status_scan();
+      if (!last_core_reset) begin
+        fail($sformatf("round %0d: core reset not reported after TCK restarted", round));
+      end
+      while (last_core_reset) status_scan();
+      drain(50);
+    end
+
+    if (returned - first_returned != StoppedRounds) begin
+      fail($sformatf("%0d completions over %0d rounds", returned - first_returned,
+                     StoppedRounds));
+    end
+    if (core_resets != 0) begin
+      fail($sformatf("%0d completions taken before a core reset ended CORE_RESET",
+                     core_resets));
+    end
+  endtask
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -542,6 +620,11 @@ module mpsn_tap_tb;
     #(20ns);
     trst_n = 1'b1;
     core_cycles(20);
+
+    if ($test$plusargs("stopped_tck")) begin
+      stopped_tck_rounds();
+      finish_test();
+    end
 
     // Identification and bypass
     to_logic_reset();
@@ -783,17 +866,7 @@ module mpsn_tap_tb;
     end
     drain(200);
 
-    if (returned == 0) begin
-      fail("no completion returned");
-    end
-    $display("%0d completions checked, %0d CORE_RESET, %0d requests pushed", returned, core_resets,
-             pushes.size());
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
-    $finish;
+    finish_test();
   end
 
   // ===========================================================================
