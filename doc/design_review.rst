@@ -33,7 +33,7 @@ The findings of the architecture review are listed below.
      - A tag is allocated only when the host and node pair is free, and poll
        reads and retransmissions follow the same rule ("Controller
        Behaviour", Tags and sequence numbers; "Ordering and Outcome").
-     - planned: ring_poll_after_write, not yet run
+     - ``ring_poll_after_write`` passed
    * - DR-02
      - A unicast trim queued after a broadcast leaves first and the broadcast
        then overwrites it.
@@ -55,7 +55,7 @@ The findings of the architecture review are listed below.
      - medium
      - Only a request that can be sent gets a tag, from a four-entry window
        per host queue ("Controller Behaviour", Tags and sequence numbers).
-     - planned: ring_window_busy_node, not yet run
+     - ``ring_window_busy_node`` passed
    * - DR-05
      - A sequencer read of one node follows a write to another node with no
        order, so a poll skip acts on stale state.
@@ -95,7 +95,7 @@ The findings of the architecture review are listed below.
        same host and overwrites it.
      - medium
      - The broadcast fence of DR-02 ("Ordering and Outcome").
-     - planned: ring_bcast_after_corrupted_write, not yet run
+     - ``ring_bcast_after_corrupted_write`` passed
    * - DR-10
      - A ring out of SYNC fills a shared host queue and stalls the other
        rings.
@@ -111,7 +111,8 @@ The findings of the architecture review are listed below.
      - Deadlines start at tag allocation and an unsent tag ends
        ``NOT_SENT`` ("Host Requests and Completions", Retry budget).
      - ``mpsn_table`` passed; ``mpsn_msg`` passed (``msg_one_host``,
-       ``msg_ctrl_reset``, ``msg_node_reset``); planned: ring_not_sent_ring_down, not yet run
+       ``msg_ctrl_reset``, ``msg_node_reset``);
+       ``ring_not_sent_ring_down`` passed
    * - DR-12
      - After a byte slip the lock stays on the old phase until ALPHA bad
        headers, well past the resynchronization target.
@@ -176,7 +177,7 @@ The cases of the second review are listed below.
      - medium
      - A reserve completes only when no other host has a tag or broadcast in
        flight or in quarantine on the node or ring ("Ordering and Outcome").
-     - planned: ring_reserve_vs_bcast, not yet run. Not in the models.
+     - ``ring_reserve_vs_bcast`` passed. Not in the models.
    * - DR-18
      - After a node reset the sync op made no record, so the retry of the
        first write was answered ``NO_RECORD``.

@@ -879,6 +879,628 @@ module mpsn_ring_ctrl_tb #(
   endtask
 
   // ===========================================================================
+  // Wire monitors
+  // ===========================================================================
+
+  // Packets are framed from the HEC on both ports. A phase of one host and
+  // node lasts from its first transmission until a FINAL answer of the same
+  // tag, sequence number, op and address arrives at the receive port, which
+  // is no later than the tag stops waiting.
+  typedef struct {
+    bit                    locked;
+    int unsigned           index;
+    int unsigned           bad;
+    logic [8*PktBytes-1:0] bytes;
+  } framer_t;
+
+  typedef struct {
+    hdr_t        hdr;
+    logic [63:0] plain;
+    bit          good;
+    int unsigned cycle;
+  } wire_pkt_t;
+
+  typedef struct {
+    int          host;
+    int          node;
+    int          tag;
+    seq_t        seq;
+    pkt_op_e     op;
+    reg_addr_t   addr;
+    int          attempts;
+    int unsigned first_tx;
+    int unsigned last_tx;
+    int          answer;
+  } phase_t;
+
+  bit          watch_wire = 1'b0;
+  bit          pair_check = 1'b0;
+  framer_t     tx_framer;
+  framer_t     rx_framer;
+  phase_t      phases          [$];
+  int          open_phase      [NumHosts] [NumNodes];
+  int          bcast_first_tx = -1;
+  seq_t        bcast_first_seq;
+  int unsigned bcast_tx_after  [$];
+  int unsigned present_cycle   [NumHosts] [int];
+
+  function automatic bit frame(ref framer_t f, input byte_t data,
+                               output logic [8*PktBytes-1:0] bits);
+    bit good;
+    f.bytes = {f.bytes[8*PktBytes-9:0], data};
+    good = hec_of(hdr_t'(f.bytes[8*HdrBytes+7:8])) == f.bytes[7:0];
+    bits = f.bytes;
+    if (!f.locked) begin
+      if (good) begin
+        f.locked = 1'b1;
+        f.index  = HdrBytes;
+        f.bad    = 0;
+      end
+      return 1'b0;
+    end
+    f.index = (f.index + 1) % PktBytes;
+    if (f.index == HdrBytes) begin
+      f.bad = good ? 0 : f.bad + 1;
+      if (f.bad >= 3) begin
+        f.locked = 1'b0;
+      end
+    end
+    return f.locked && f.index == PktBytes - 1;
+  endfunction
+
+  function automatic wire_pkt_t decode(logic [8*PktBytes-1:0] bits);
+    wire_pkt_t   p;
+    logic [15:0] seed;
+    logic [63:0] wire_payload;
+    p.hdr = bits[8*PktBytes-1-:8*HdrBytes];
+    seed = crc16_hdr(p.hdr);
+    wire_payload = bits[8*(PktBytes-HdrBytes-1)-1-:64];
+    p.plain = wire_payload ^ scramble_key(seed);
+    p.good = hec_of(p.hdr) == bits[8*(PktBytes-HdrBytes)-1-:8] &&
+        crc16_payload(seed, wire_payload) == bits[15:0];
+    p.cycle = cycles;
+    return p;
+  endfunction
+
+  function automatic bit same_phase(phase_t ph, hdr_t hdr);
+    return ph.tag == int'(hdr.tag) && ph.seq == hdr.seq && ph.op == hdr.op &&
+        ph.addr == hdr.addr;
+  endfunction
+
+  function automatic void on_tx(wire_pkt_t p);
+    int     h;
+    int     n;
+    int     i;
+    phase_t ph;
+    h = int'(p.hdr.host);
+    n = int'(p.hdr.node);
+    if (p.hdr.kind == KindBroadcast && h == 0) begin
+      if (bcast_first_tx < 0) begin
+        bcast_first_tx  = int'(p.cycle);
+        bcast_first_seq = p.hdr.seq;
+      end else if (p.hdr.seq != bcast_first_seq) begin
+        bcast_tx_after.push_back(p.cycle);
+      end
+    end
+    if (p.hdr.kind != KindRequest || h >= NumHosts) begin
+      return;
+    end
+
+    // attempt of the open phase
+    i = open_phase[h][n];
+    if (i >= 0 && same_phase(phases[i], p.hdr)) begin
+      phases[i].attempts++;
+      phases[i].last_tx = p.cycle;
+      return;
+    end
+
+    // late attempt of a phase already answered
+    for (int k = phases.size() - 1; k >= 0 && k >= phases.size() - 8; k--) begin
+      if (phases[k].host == h && phases[k].node == n && same_phase(phases[k], p.hdr) &&
+          phases[k].answer >= 0 && p.hdr.retry) begin
+        phases[k].attempts++;
+        phases[k].last_tx = p.cycle;
+        return;
+      end
+    end
+
+    if (i >= 0 && pair_check) begin
+      fail($sformatf(
+           "host %0d node %0d: seq %0d op %s left on tag %0d while tag %0d (seq %0d) waits since cycle %0d",
+           h,
+           n,
+           p.hdr.seq,
+           p.hdr.op.name(),
+           p.hdr.tag,
+           phases[i].tag,
+           phases[i].seq,
+           phases[i].first_tx
+           ));
+    end
+    ph.host = h;
+    ph.node = n;
+    ph.tag = int'(p.hdr.tag);
+    ph.seq = p.hdr.seq;
+    ph.op = p.hdr.op;
+    ph.addr = p.hdr.addr;
+    ph.attempts = 1;
+    ph.first_tx = p.cycle;
+    ph.last_tx = p.cycle;
+    ph.answer = -1;
+    phases.push_back(ph);
+    open_phase[h][n] = phases.size() - 1;
+  endfunction
+
+  function automatic void on_rx(wire_pkt_t p);
+    rsp_payload_t rsp;
+    int           h;
+    int           n;
+    int           i;
+    rsp = p.plain;
+    h = int'(p.hdr.host);
+    n = int'(p.hdr.node);
+    if (!p.good || p.hdr.kind != KindResponse || !rsp.status.final_rsp || h >= NumHosts) begin
+      return;
+    end
+    i = open_phase[h][n];
+    if (i >= 0 && same_phase(phases[i], p.hdr)) begin
+      phases[i].answer = int'(p.cycle);
+      open_phase[h][n] = -1;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    logic [8*PktBytes-1:0] bits;
+    if (!rst_n || !watch_wire) begin
+      tx_framer.locked = 1'b0;
+      rx_framer.locked = 1'b0;
+      tx_framer.bytes  = '0;
+      rx_framer.bytes  = '0;
+      for (int h = 0; h < NumHosts; h++) begin
+        for (int n = 0; n < NumNodes; n++) begin
+          open_phase[h][n] = -1;
+        end
+      end
+    end else begin
+      if (frame(tx_framer, tx_data, bits)) begin
+        on_tx(decode(bits));
+      end
+      if (frame(rx_framer, rx_data, bits)) begin
+        on_rx(decode(bits));
+      end
+    end
+  end
+
+  // first cycle in which each completion is presented
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid && !presented_q && int'(cpl.host) < NumHosts) begin
+      present_cycle[cpl.host][int'(cpl.ticket)] = cycles;
+    end
+  end
+
+  function automatic int last_phase_of(int host, int node, pkt_op_e op);
+    for (int k = phases.size() - 1; k >= 0; k--) begin
+      if (phases[k].host == host && phases[k].node == node && phases[k].op == op) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_ring_up(int unsigned limit);
+    int unsigned start;
+    start = cycles;
+    while (!(status.delin == DelinSync && !status.resync && !status.down)) begin
+      if (cycles - start > limit) begin
+        fail($sformatf("ring not back in SYNC %0d cycles after it was restored", limit));
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // ===========================================================================
+  // Review cases
+  // ===========================================================================
+
+  // A poll of the same host and node waits for the slow write before it
+  task automatic run_poll_after_write();
+    ticket_t   write_ticket;
+    ticket_t   poll_ticket;
+    reg_addr_t addr;
+    word_t     data;
+    int        k;
+    addr = 16'h0080;
+    data = 32'h0D01_5A5A;
+    repeat (QuarantineTime + 32) @(posedge clk);
+    pair_check = 1'b1;
+    directed(0, OpWrite, 0, addr, 32'h0D01_0000, CplOk);
+
+    u_ring.slow_node = 0;
+    u_ring.slow_delay = 2 * AttemptTime + AttemptTime / 2;
+    write_ticket = next_ticket[0];
+    submit_write(0, 0, addr, data);
+    poll_req(0, 0, addr, data, '1, 1, 200, CplOk, poll_ticket);
+    expected_data[0][int'(poll_ticket)] = int'(data);
+    repeat (2) @(posedge clk);
+    wait_idle();
+
+    k = last_phase_of(0, 0, PktWrite);
+    if (k < 0 || phases[k].answer < 0) begin
+      fail("the write was not seen answered on the ring");
+    end else if (phases[k].answer - int'(phases[k].first_tx) < 2 * AttemptTime) begin
+      fail($sformatf("the write waited only %0d cycles, the access was not slow",
+                     phases[k].answer - int'(phases[k].first_tx)));
+    end
+    if (k >= 0) begin
+      $display("poll after write: write answered %0d cycles after it left, %0d attempts",
+               phases[k].answer - int'(phases[k].first_tx), phases[k].attempts);
+    end
+    if (done_cycle[0][int'(poll_ticket)] < done_cycle[0][int'(write_ticket)]) begin
+      fail("the poll completed ahead of the earlier write");
+    end
+    if (!done_has_data[0][int'(poll_ticket)] || done_data[0][int'(poll_ticket)] != data) begin
+      fail($sformatf("the poll returned %h, expected %h", done_data[0][int'(poll_ticket)], data));
+    end
+  endtask
+
+  // Host 0 waits on a stalled node while hosts 1 and 2 keep their rate
+  task automatic feed_other_hosts(int count, output real rate);
+    host_req_t   r;
+    int unsigned start;
+    for (int i = 0; i < count; i++) begin
+      for (int h = 1; h < NumHosts; h++) begin
+        while (queued[h].size() + outstanding[h].size() + int'(req_valid[h]) >= 4) begin
+          @(posedge clk);
+        end
+        if (i == 0 && h == 1) begin
+          start = cycles;
+        end
+        r = '0;
+        r.host = host_t'(h);
+        r.op = OpWrite;
+        r.node = node_t'(1 + $urandom_range(num_nodes - 2));
+        r.addr = reg_addr_t'(16'h00A0 + h);
+        write_count++;
+        r.data = {2'(h), 30'(write_count)};
+        submit(r);
+      end
+    end
+    while (queued[1].size() + queued[2].size() + outstanding[1].size() + outstanding[2].size() > 0
+           || req_valid[2:1] != '0) begin
+      @(posedge clk);
+    end
+    rate = real'(2 * count) / real'(cycles - start);
+  endtask
+
+  task automatic run_window_busy();
+    real         alone;
+    real         beside;
+    int unsigned host0_done;
+    ticket_t     first;
+    repeat (QuarantineTime + 32) @(posedge clk);
+    pair_check = 1'b1;
+    feed_other_hosts(60, alone);
+
+    u_ring.busy_node  = 0;
+    u_ring.busy_delay = AttemptTime + AttemptTime / 2;
+    first = next_ticket[0];
+    for (int i = 0; i < 20; i++) begin
+      submit_write(0, 0, 16'h0090, 32'h0900_0000 + i);
+    end
+    repeat (200) @(posedge clk);
+    feed_other_hosts(60, beside);
+    host0_done = 0;
+    for (int i = 0; i < 20; i++) begin
+      host0_done += done_cycle[0].exists(int'(ticket_t'(first + i)));
+    end
+    wait_idle();
+    u_ring.busy_node = -1;
+
+    $display("window: hosts 1 and 2 %0.4f completions/cycle alone, %0.4f beside the stall",
+             alone, beside);
+    if (host0_done > 15) begin
+      fail($sformatf("%0d of 20 stalled writes ended within the window, the stall was too short",
+                     host0_done));
+    end
+    // three quarters of the rate leaves room for host 0's retransmissions
+    if (beside < 0.75 * alone) begin
+      fail("hosts 1 and 2 slowed down beside the stalled node");
+    end
+    for (int i = 1; i < 20; i++) begin
+      if (done_cycle[0][int'(ticket_t'(first + i))] < done_cycle[0][int'(ticket_t'(first + i - 1))]) begin
+        fail("writes of host 0 to node 0 completed out of order");
+      end
+    end
+    if (u_ring.reg_read(0, 16'h0090) != 32'h0900_0013) begin
+      fail($sformatf("node 0 holds %h after the 20 writes", u_ring.reg_read(0, 16'h0090)));
+    end
+  endtask
+
+  // The corrupted write is retried before the broadcast behind it goes out
+  task automatic run_bcast_corrupt();
+    ticket_t   ticket;
+    reg_addr_t addr;
+    int        k;
+    addr = 16'h00B0;
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      directed(0, OpWrite, node_t'(n), 16'h8001, 32'h4, CplOk);
+    end
+    directed(0, OpWrite, 0, addr, 32'h0B0B_0000, CplOk);
+    bcast_first_tx = -1;
+
+    u_ring.spoil_node = 0;
+    submit_write(0, 0, addr, 32'h0B0B_0001);
+    bcast_req(0, 2, addr, 32'h0B0B_0002, num_nodes, CplOk, num_nodes, ticket);
+    repeat (2) @(posedge clk);
+    wait_idle();
+
+    k = last_phase_of(0, 0, PktWrite);
+    if (u_ring.spoil_node >= 0 || k < 0 || phases[k].attempts < 2) begin
+      fail("the first attempt of the write was not corrupted and retried");
+    end else if (bcast_first_tx < 0 || phases[k].answer < 0 || bcast_first_tx <= phases[k].answer)
+    begin
+      fail($sformatf("broadcast left at cycle %0d, the write was answered at cycle %0d",
+                     bcast_first_tx, phases[k].answer));
+    end
+    if (k >= 0) begin
+      $display("corrupted write: %0d attempts, answered at cycle %0d, broadcast left at cycle %0d",
+               phases[k].attempts, phases[k].answer, bcast_first_tx);
+    end
+    expect_bcast(members_of(2), addr, 32'h0B0B_0002);
+    possible[key_of(0, addr)] = {32'h0B0B_0002};
+    directed(0, OpRead, 0, addr, 0, CplOk, 32'h0B0B_0002);
+  endtask
+
+  // A tag allocated just before the receiver leaves SYNC ends in its budget
+  int alloc_seen = -1;
+  int sync_left = -1;
+  bit down_arm = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && down_arm) begin
+      if (alloc_seen < 0 && u_dut.alloc_valid) begin
+        alloc_seen = int'(cycles);
+      end
+      if (sync_left < 0 && status.delin != DelinSync) begin
+        sync_left = int'(cycles);
+      end
+    end
+  end
+
+  task automatic run_ring_down();
+    int      offsets[4] = '{0, 40, 90, 8};
+    ticket_t ticket;
+    int      limit;
+    int      span;
+    limit = (RetryLimit + 1) * AttemptTime;
+    repeat (QuarantineTime + 32) @(posedge clk);
+    for (int trial = 0; trial < 4; trial++) begin
+      directed(0, OpWrite, 1, 16'h00C0, 32'h0C0C_0000 + trial, CplOk);
+      repeat (QuarantineTime) @(posedge clk);
+      alloc_seen = -1;
+      sync_left = -1;
+      down_arm = 1'b1;
+      ticket = next_ticket[0];
+      submit_write(0, 1, 16'h00C0, 32'h0C0C_0100 + trial, NotSentOrTimeout);
+      while (!outstanding[0].exists(int'(ticket))) begin
+        @(posedge clk);
+      end
+      repeat (offsets[trial]) @(posedge clk);
+      u_ring.break_mode = 1 + trial % 2;
+
+      while (outstanding[0].exists(int'(ticket)) &&
+             (alloc_seen < 0 || int'(cycles) < alloc_seen + limit + 48 + 2000)) begin
+        @(posedge clk);
+      end
+      down_arm = 1'b0;
+      if (outstanding[0].exists(int'(ticket))) begin
+        fail($sformatf("trial %0d: no completion %0d cycles after the last deadline", trial,
+                       48 + 2000));
+        return;
+      end
+      span = int'(present_cycle[0][int'(ticket)]) - alloc_seen;
+      $display("ring down trial %0d: mode %0d, SYNC left %0d cycles after t0, ended after %0d",
+               trial, u_ring.break_mode, sync_left - alloc_seen, span);
+      if (alloc_seen < 0 || sync_left < 0 || sync_left <= alloc_seen) begin
+        fail($sformatf("trial %0d: tag not allocated before the receiver left SYNC", trial));
+      end
+      if (span < limit || span > limit + 16 + 32) begin
+        fail($sformatf("trial %0d: ended %0d cycles after t0, expected %0d to %0d", trial, span,
+                       limit, limit + 48));
+      end
+      u_ring.break_mode = 0;
+      wait_ring_up(20_000);
+      repeat (200) @(posedge clk);
+    end
+  endtask
+
+  // A reserve waits for another host's broadcast and its quarantine
+  task automatic run_reserve_bcast();
+    host_req_t   r;
+    ticket_t     first;
+    ticket_t     held;
+    ticket_t     later;
+    ticket_t     reserve;
+    int unsigned reserve_accepted;
+    reg_addr_t   addr;
+    addr = 16'h00D0;
+    directed(0, OpWrite, 1, 16'h8001, 32'h4, CplOk);
+    u_ring.mute_node = 1;
+    bcast_first_tx   = -1;
+    bcast_tx_after.delete();
+
+    bcast_req(0, 2, addr, 32'h0D0D_0001, 1, CplPartial, 0, first);
+    while (bcast_first_tx < 0) begin
+      @(posedge clk);
+    end
+    reserve = next_ticket[1];
+    r = '0;
+    r.host = 1;
+    r.op = OpReserve;
+    r.node = 1;
+    submit(r, int'(CplOk));
+    while (!outstanding[1].exists(int'(reserve))) begin
+      @(posedge clk);
+    end
+    reserve_accepted = cycles;
+    bcast_req(0, 2, addr, 32'h0D0D_0002, 1, CplReserved, -1, held);
+    wait_idle();
+
+    if (int'(present_cycle[1][int'(reserve)]) <
+        int'(present_cycle[0][int'(first)]) + QuarantineTime - 32) begin
+      fail($sformatf(
+           "reserve presented at cycle %0d, broadcast ended at cycle %0d and its quarantine is %0d",
+           present_cycle[1][int'(reserve)],
+           present_cycle[0][int'(first)],
+           QuarantineTime
+           ));
+    end
+    $display("reserve presented %0d cycles after the broadcast ended PARTIAL",
+             int'(present_cycle[1][int'(reserve)]) - int'(present_cycle[0][int'(first)]));
+    foreach (bcast_tx_after[i]) begin
+      if (bcast_tx_after[i] > reserve_accepted) begin
+        fail($sformatf("a new broadcast of host 0 left at cycle %0d while the reserve waited",
+                       bcast_tx_after[i]));
+      end
+    end
+
+    bcast_req(0, 2, addr, 32'h0D0D_0003, 1, CplReserved, -1, later);
+    bcast_req(0, 3, addr, 32'h0D0D_0004, 1, CplReserved, -1, later);
+    wait_idle();
+    directed(1, OpRelease, 1, 0, 0, CplOk);
+    u_ring.mute_node = -1;
+    bcast_req(0, 2, addr, 32'h0D0D_0005, 1, CplOk, 1, later);
+    wait_idle();
+    expect_bcast(members_of(2), addr, 32'h0D0D_0005);
+  endtask
+
+  // The first answer is accepted in the cycle a retransmission of its tag is
+  // due at a slot start. The answer's slot is swept with the access time and
+  // its byte phase with the line delay, which slips the receive stream by one
+  // byte per step. A retransmission taken in that cycle counts as an attempt,
+  // and one withdrawn leaves a single attempt, so both outcomes are allowed.
+  int unsigned m8_hits = 0;
+  int unsigned m8_taken = 0;
+  bit          m8_watch = 1'b0;
+  int          slot_ref = -1;
+  int          last_take[NumTags];
+  int          last_deadline[NumTags];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_ref = -1;
+      for (int t = 0; t < NumTags; t++) begin
+        last_take[t] = -1;
+        last_deadline[t] = -1;
+      end
+    end else begin
+      if (m8_watch && u_dut.end_valid && slot_ref >= 0 && (int'(cycles) - slot_ref) % PktBytes == 0
+          && last_deadline[u_dut.end_tag] > last_take[u_dut.end_tag] &&
+          last_deadline[u_dut.end_tag] < int'(cycles)) begin
+        m8_hits++;
+        if (u_dut.u_engine.take_valid && u_dut.u_engine.take_tag == u_dut.end_tag) begin
+          m8_taken++;
+          if (!u_dut.end_quarantine) begin
+            fail($sformatf("tag %0d ended as its retransmission was taken, without quarantine",
+                           u_dut.end_tag));
+          end
+        end
+      end
+      if (u_dut.u_engine.take_valid) begin
+        if (slot_ref < 0) begin
+          slot_ref = int'(cycles);
+        end
+        last_take[u_dut.u_engine.take_tag] = int'(cycles);
+      end
+      if (u_dut.deadline_valid) begin
+        last_deadline[u_dut.deadline_tag] = int'(cycles);
+      end
+    end
+  end
+
+  task automatic run_m8();
+    host_req_t   r;
+    ticket_t     write_ticket;
+    reg_addr_t   addr;
+    word_t       data;
+    int          k;
+    int          trials;
+    int          doubles;
+    int unsigned rejected_before;
+    int unsigned replays_before;
+    int unsigned quarantine_end;
+    addr = 16'h00E0;
+    trials = 0;
+    doubles = 0;
+    repeat (QuarantineTime + 32) @(posedge clk);
+    directed(0, OpWrite, 0, addr, 32'h0E0E_0000, CplOk);
+    m8_watch = 1'b1;
+
+    for (int step = 0; step < 16; step++) begin
+      if (step > 0) begin
+        u_ring.line_delay = 24 + step;
+        repeat (400) @(posedge clk);
+        wait_ring_up(20_000);
+        repeat (200) @(posedge clk);
+      end
+      for (int slot = 55; slot < 64; slot++) begin
+        trials++;
+        data = 32'h0E0E_0000 + trials;
+        rejected_before = stales + duplicates;
+        replays_before = u_ring.replays;
+        u_ring.slow_node = 0;
+        u_ring.slow_delay = 16 * slot - 8;
+        write_ticket = next_ticket[0];
+        submit_write(0, 0, addr, data);
+        r = '0;
+        r.host = 0;
+        r.op = OpRead;
+        r.node = 0;
+        r.addr = addr;
+        submit(r, int'(CplOk), int'(data));
+        repeat (2) @(posedge clk);
+        wait_idle();
+
+        k = last_phase_of(0, 0, PktWrite);
+        if (k < 0) begin
+          fail("write not seen on the ring");
+          continue;
+        end
+        quarantine_end = present_cycle[0][int'(write_ticket)] + QuarantineTime - 48;
+        if (phases[k].attempts > 1) begin
+          doubles++;
+          for (int j = k + 1; j < phases.size(); j++) begin
+            if (phases[j].tag == phases[k].tag && phases[j].first_tx < quarantine_end) begin
+              fail($sformatf("tag %0d sent again at cycle %0d, before its quarantine ended",
+                             phases[k].tag, phases[j].first_tx));
+            end
+          end
+          while (cycles < quarantine_end) begin
+            if (status.tags_in_use == 0) begin
+              fail($sformatf("tag %0d of a write with %0d attempts was freed at cycle %0d",
+                             phases[k].tag, phases[k].attempts, cycles));
+              break;
+            end
+            @(posedge clk);
+          end
+        end
+        repeat (QuarantineTime + 64) @(posedge clk);
+        if (stales + duplicates - rejected_before < u_ring.replays - replays_before) begin
+          fail($sformatf("%0d answers replayed by the node, %0d rejected",
+                         u_ring.replays - replays_before, stales + duplicates - rejected_before));
+        end
+      end
+    end
+    m8_watch = 1'b0;
+    $display("m8: %0d trials, %0d writes sent twice, %0d answers at a due retransmission, %0d taken",
+             trials, doubles, m8_hits, m8_taken);
+    if (m8_hits == 0) begin
+      fail("no answer was accepted in the cycle a retransmission of its tag was due");
+    end
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -917,6 +1539,9 @@ module mpsn_ring_ctrl_tb #(
       "bcast_absent": begin
         fail_limit = 2;
       end
+      "poll_after_write", "window_busy", "bcast_corrupt", "ring_down", "reserve_bcast", "m8": begin
+        watch_wire = 1'b1;
+      end
       "throughput": begin
         u_ring.line_delay = 16 + 2 * num_nodes;
       end
@@ -954,6 +1579,12 @@ module mpsn_ring_ctrl_tb #(
       "bcast_sync": run_bcast_sync();
       "throughput": run_throughput();
       "reset": run_reset();
+      "poll_after_write": run_poll_after_write();
+      "window_busy": run_window_busy();
+      "bcast_corrupt": run_bcast_corrupt();
+      "ring_down": run_ring_down();
+      "reserve_bcast": run_reserve_bcast();
+      "m8": run_m8();
       default: begin
         run_random();
         wait_idle();

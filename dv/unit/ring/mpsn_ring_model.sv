@@ -37,6 +37,13 @@ module mpsn_ring_model
   int unsigned slow_delay = 0;
   // the next broadcast reaches every node with a bad CRC-16
   bit          spoil_bcast = 1'b0;
+  // the next write request to this node arrives with a bad CRC-16
+  int          spoil_node = -1;
+  // every access of this node takes busy_delay cycles
+  int          busy_node = -1;
+  int unsigned busy_delay = 0;
+  // 1 the ring stops forwarding (zero bytes), 2 it returns garbage
+  int unsigned break_mode = 0;
 
   // ===========================================================================
   // Statistics
@@ -285,6 +292,8 @@ module mpsn_ring_model
         if (node == slow_node) begin
           entry[node][host].due = now + longint'(slow_delay);
           slow_node = -1;
+        end else if (node == busy_node) begin
+          entry[node][host].due = now + longint'(busy_delay);
         end else if (chance(late_ppm)) begin
           entry[node][host].due = now + longint'(late_delay);
           late_accesses++;
@@ -416,6 +425,13 @@ module mpsn_ring_model
       spoil_bcast = 1'b0;
       hit = 1'b1;
     end
+    hdr = bits[8*PktBytes-1-:8*HdrBytes];
+    if (spoil_node >= 0 && hdr.kind == KindRequest && int'(hdr.node) == spoil_node &&
+        hdr.op == PktWrite) begin
+      bits[0] ^= 1'b1;
+      spoil_node = -1;
+      hit = 1'b1;
+    end
 
     hdr = bits[8*PktBytes-1-:8*HdrBytes];
     seed = crc16_hdr(hdr);
@@ -541,7 +557,17 @@ module mpsn_ring_model
       end
 
       if (line.size() > line_delay) begin
-        rx_data_o <= line.pop_front();
+        case (break_mode)
+          0: rx_data_o <= line.pop_front();
+          1: begin
+            void'(line.pop_front());
+            rx_data_o <= '0;
+          end
+          default: begin
+            void'(line.pop_front());
+            rx_data_o <= byte_t'($urandom());
+          end
+        endcase
       end else begin
         rx_data_o <= '0;
       end
