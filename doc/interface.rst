@@ -460,7 +460,7 @@ answered by rule 3, sets the record to its sequence number, op and address.
 The done flag is set with the cached response when the request reaches a
 final answer in place by rules 4 to 8, refusals included, or when its queued
 access completes while the record still holds its sequence number. It is
-clear after rule 9. A refusal is therefore replayed to a retry of the same
+clear after rule 9, and rule 2 leaves it as it was. A refusal is therefore replayed to a retry of the same
 request, and an access that completes after the record has moved on leaves
 the record alone. A ``NO_RECORD`` answer leaves the record invalid, so every
 retry is refused until a sync op.
@@ -812,7 +812,7 @@ Offset  Name                 Access  Reset        Fields
 0x200   ``COUNT[r][k]``      RO      0            at 0x200+0x20r+4k: [15:0] saturating counter k of ring r, cleared on read
 0x300   ``IRQ_STATUS``       RW1C    0            [3:0] ring down, [7:4] node failed on ring r, [8] fault record, [9] fault overflow, [10] sequencer done
 0x304   ``IRQ_MASK``         RW      0            same bits, 1 enables
-0x308   ``FAULT_HEAD``       RO      0            [31] valid, [25:24] ring, [21:16] node, [11:8] tag, [3:0] cause, read pops, not built
+0x308   ``FAULT_HEAD``       RO      0            [31] valid, [25:24] ring, [21:16] node, [11:8] tag, [3:0] cause, read pops
 0x30C   ``FAULT_OVERFLOW``   RO      0            [15:0] records lost, cleared on read
 ======  ===================  ======  ===========  =======================================================================================================
 
@@ -828,6 +828,29 @@ counter at 1. ``BUILD`` reports a unit present when its parameter is set.
 The ring counters ``COUNT[r][k]`` are, by index k: 0 bad HEC in SYNC, 1 bad
 CRC-16, 2 stale response, 3 duplicate response, 4 unserved request, 5
 retransmission, 6 phase timeout, 7 loss of SYNC.
+
+The fault log keeps the last 32 fault records in a FIFO read through
+``FAULT_HEAD``, whose read pops the record it returns. Each ring reports at
+most one record a cycle, and the record causes are listed below. A record
+that finds the FIFO full, or that meets another record of its ring in the
+same cycle, is lost and counted in ``FAULT_OVERFLOW``. ``IRQ_STATUS[8]`` is
+set when a record is written and ``IRQ_STATUS[9]`` when one is lost.
+
+=====  ====================  =======================================  =============
+Cause  Name                  Event                                    Node and tag
+=====  ====================  =======================================  =============
+1      ``TIMEOUT``           a unicast phase ended ``TIMEOUT``         both
+2      ``NOT_SENT``          a phase ended ``NOT_SENT``                both
+3      ``NODE_FAILED``       a node was marked failed                 node
+4      ``RING_DOWN``         the ring was reported down               zero
+5      ``SYNC_LOST``         the receiver left SYNC                   zero
+6      ``NO_RECORD``         a node answered ``NO_RECORD``             both
+7      ``PARTIAL``           a broadcast ended ``PARTIAL``             group, tag
+8      ``BRIDGE``            a node answered ``BRIDGE_TIMEOUT`` or
+                             ``INST_RESET``                           both
+=====  ====================  =======================================  =============
+
+Where a ring has two records in one cycle, the lower cause number is kept.
 
 Reading ``CPL_HEAD`` when the head entry has no data pops it. When data
 follows, the entry stays until ``CPL_DATA`` is read, which pops it. Reading

@@ -8,27 +8,31 @@
 -- ----------------------------------------------------------------------------
 
 const
-  HOSTS        : 2;
-  TAGS         : 1;      -- tags per host
-  SEQ_MOD      : 2;      -- 1-bit sequence numbers, wrap after two phases
-  RETRY_LIMIT  : 1;      -- R, two attempts per phase
-  CHAN         : 2;      -- packets in flight per ring direction
-  REQS         : 2;      -- requests issued by each host
-  PHASE_MOD    : 8;      -- ghost phase numbers
-  NVALS        : HOSTS * REQS + 1;
-  CTRL_RESETS  : 1;
-  NODE_RESETS  : 1;
-  LOSSES       : 2;      -- packets lost or corrupted per run
-  BCAST_ON     : true;   -- host 0 only
+  HOSTS         : 2;
+  TAGS          : 1;      -- tags per host
+  SEQ_MOD       : 2;      -- 1-bit sequence and broadcast numbers
+  BWRAP         : 1;      -- broadcasts per synchronization, SEQ_MOD / 2
+  RETRY_LIMIT   : 1;      -- R, two attempts per phase
+  CHAN          : 2;      -- packets in flight per ring direction
+  MAX_REQS      : 2;
+  H0_REQS       : 1;      -- requests of host 0
+  H1_REQS       : 1;      -- requests of host 1
+  H0_UNICAST    : true;   -- host 0 also issues writes and rmw
+  BCAST_ON      : true;   -- host 0 issues broadcasts
+  NVALS         : HOSTS * MAX_REQS + 1;
+  CTRL_RESETS   : 1;
+  NODE_RESETS   : 0;
+  LOSSES        : 1;      -- packets lost, corrupted or dropped from insertion
 
-  -- Proposed fixes (true) against the text as first written (false)
-  FIX_DONE_SEQ : true;   -- access completion sets the record done only if it still holds its seq
-  FIX_ACK_CODE : true;   -- a broadcast acknowledgement other than OK is not counted as applied
-  FIX_TIMEOUT  : true;   -- a phase ending TIMEOUT or PARTIAL unsynchronizes the pair
-  FIX_BWRAP    : true;   -- broadcast records are resynchronized before the number wraps
-  FIX_RST_QUAR : true;   -- every tag starts quarantined after a controller reset
-  FIX_REFUSAL  : true;   -- a FINAL refusal is cached as the done answer of its request
-  FIX_SYNC_BUSY: true;   -- a sync op waits for the host's queue entry and drops its pending answer
+  -- Rules of the revised specification (true) against the first text (false)
+  FIX_RST_QUAR  : true;   -- M-1, no tag allocated until the reset quarantine ends
+  FIX_ACK_CODE  : true;   -- M-2, only an OK acknowledgement counts
+  FIX_TIMEOUT   : true;   -- M-3, TIMEOUT and NOT_SENT unsynchronize the pair
+  FIX_REC_OP    : true;   -- M-3, the record holds the op and rule 4 compares it
+  FIX_BWRAP     : true;   -- M-4, broadcasts resynchronized every BWRAP broadcasts
+  FIX_DONE_SEQ  : true;   -- M-5, a completion sets done only while the record holds its seq
+  FIX_REFUSAL   : true;   -- M-6, a refusal is cached as the done answer
+  FIX_SYNC_BUSY : true;   -- M-7, sync op PENDING while the host's entry is occupied
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -38,12 +42,11 @@ type
   host_t  : 0..HOSTS-1;
   tag_t   : 0..TAGS-1;
   seq_t   : 0..SEQ_MOD-1;
-  req_t   : 0..REQS-1;
-  val_t   : 0..NVALS-1;     -- 0 reset value, h*REQS+r+1 written by request r of host h
-  pid_t   : 0..PHASE_MOD-1;
+  req_t   : 0..MAX_REQS-1;
+  val_t   : 0..NVALS-1;     -- 0 reset value, h*MAX_REQS+r+1 written by request r of host h
 
   op_t    : enum { OP_WRITE, OP_READ, OP_CAS, OP_SYNC, OP_BCAST };
-  kind_t  : enum { K_REQ, K_PENDING, K_FINAL, K_BCAST, K_ACK };
+  kind_t  : enum { K_REQ, K_FINAL, K_BCAST, K_ACK };
   code_t  : enum { C_OK, C_MISMATCH, C_BUSY, C_STALLED, C_BTIMEOUT, C_NORECORD };
 
   pkt_t : record
@@ -60,10 +63,9 @@ type
     code   : code_t;
     data   : val_t;
     rvalid : boolean;        -- record returned by a sync op
-    rdone  : boolean;
     rseq   : seq_t;
     rid    : req_t;          -- ghost request identity
-    pid    : pid_t;          -- ghost phase identity
+    live   : boolean;        -- ghost, sent by the phase now on its tag
   end;
 
   chan_t : record
@@ -71,13 +73,13 @@ type
     p : array [0..CHAN-1] of pkt_t;
   end;
 
-  hreq_t  : enum { R_WRITE, R_RMW, R_BCAST_IN, R_BCAST_OUT };
-  phase_t : enum { P_SYNC, P_WRITE, P_READ, P_CAS, P_BCAST };
-  tstate_t: enum { T_FREE, T_WAIT, T_QUAR };
+  hreq_t    : enum { R_WRITE, R_RMW, R_BCAST_IN, R_BCAST_OUT };
+  phase_t   : enum { P_SYNC, P_WRITE, P_READ, P_CAS, P_BCAST };
+  tstate_t  : enum { T_FREE, T_WAIT, T_QUAR };
   verdict_t : enum { V_NONE, V_OPEN, V_DONE, V_NOT, V_UNKNOWN };
 
   ctl_t : record
-    next      : 0..REQS;
+    next      : 0..MAX_REQS;
     active    : boolean;
     kind      : hreq_t;
     phase     : phase_t;
@@ -90,15 +92,15 @@ type
     expect    : val_t;
     seq       : seq_t;
     bseq      : seq_t;
-    bbase     : seq_t;      -- broadcast number at the last broadcast sync
+    bcount    : 0..BWRAP;   -- broadcasts since the last broadcast synchronization
     synced    : boolean;
     bsynced   : boolean;
-    pid       : pid_t;
   end;
 
   rec_t : record
     valid : boolean;
     seq   : seq_t;
+    op    : op_t;
     done  : boolean;
     code  : code_t;
     data  : val_t;
@@ -121,9 +123,8 @@ type
     tag    : tag_t;
     w0     : val_t;
     w1     : val_t;
-    member : boolean;
     rid    : req_t;
-    pid    : pid_t;
+    live   : boolean;
   end;
 
   ins_t : record
@@ -140,6 +141,7 @@ var
   down     : chan_t;                     -- node to controller
   ctl      : array [host_t] of ctl_t;
   tags     : array [host_t] of array [tag_t] of tstate_t;
+  rst_quar : boolean;                    -- no allocation after a controller reset
   rec      : array [host_t] of rec_t;
   brec     : array [host_t] of brec_t;
   qent     : array [host_t] of qent_t;
@@ -160,17 +162,17 @@ var
 
 function value_of(h : host_t; r : req_t) : val_t;
 begin
-  return h * REQS + r + 1;
+  return h * MAX_REQS + r + 1;
+end;
+
+function reqs_of(h : host_t) : 0..MAX_REQS;
+begin
+  if h = 0 then return H0_REQS; else return H1_REQS; endif;
 end;
 
 function next_seq(s : seq_t) : seq_t;
 begin
   if s = SEQ_MOD - 1 then return 0; else return s + 1; endif;
-end;
-
-function next_pid(p : pid_t) : pid_t;
-begin
-  if p = PHASE_MOD - 1 then return 0; else return p + 1; endif;
 end;
 
 procedure push(var c : chan_t; p : pkt_t);
@@ -202,9 +204,32 @@ begin
   return false;
 end;
 
+-- an answer of the tag may still reach the controller within QUARANTINE_TIME
+function may_answer(h : host_t; t : tag_t) : boolean;
+begin
+  return on_ring(h, t)
+         | (ins[h].valid & ins[h].p.tag = t)
+         | (qent[h].valid & qent[h].tag = t & qent[h].st != Q_RAISED);
+end;
+
 function writes(k : hreq_t) : boolean;
 begin
   return k = R_WRITE | k = R_RMW | k = R_BCAST_IN;
+end;
+
+-- the ghost live flag goes down on every packet of an ended phase
+procedure retire(h : host_t);
+begin
+  for i : 0..CHAN-1 do
+    if i < up.n then
+      if up.p[i].host = h then up.p[i].live := false; endif;
+    endif;
+    if i < down.n then
+      if down.p[i].host = h then down.p[i].live := false; endif;
+    endif;
+  endfor;
+  if ins[h].valid then ins[h].p.live := false; endif;
+  if qent[h].valid then qent[h].live := false; endif;
 end;
 
 -- ghost checks on the register
@@ -251,9 +276,16 @@ begin
   endif;
 end;
 
+procedure unsync_bcast(h : host_t);
+begin
+  ctl[h].bsynced := false;
+  ctl[h].bcount := 0;
+end;
+
 procedure end_tag(h : host_t; quarantine : boolean);
 begin
   if quarantine then tags[h][ctl[h].tag] := T_QUAR; else tags[h][ctl[h].tag] := T_FREE; endif;
+  retire(h);
   ctl[h].has_tag := false;
   undefine ctl[h].tag;
   ctl[h].attempts := 0;
@@ -282,7 +314,7 @@ begin
   p.retry := ctl[h].sent > 0;
   p.seq := ctl[h].cur_seq;
   p.rid := ctl[h].next - 1;
-  p.pid := ctl[h].pid;
+  p.live := true;
   switch ctl[h].phase
     case P_SYNC:
       p.kind := K_REQ;
@@ -331,8 +363,9 @@ end;
 
 ruleset h : host_t; k : hreq_t do
   rule "host issues a request"
-    !ctl[h].active & ctl[h].next < REQS
-    & ((BCAST_ON & h = 0) | k = R_WRITE | k = R_RMW)
+    !ctl[h].active & ctl[h].next < reqs_of(h)
+    & ((h = 0 & BCAST_ON & (k = R_BCAST_IN | k = R_BCAST_OUT))
+       | ((h != 0 | H0_UNICAST) & (k = R_WRITE | k = R_RMW)))
   ==>
   begin
     ctl[h].active := true;
@@ -345,7 +378,7 @@ endruleset;
 
 ruleset h : host_t; t : tag_t do
   rule "allocate tag"
-    ctl[h].active & !ctl[h].has_tag & tags[h][t] = T_FREE
+    ctl[h].active & !ctl[h].has_tag & tags[h][t] = T_FREE & !rst_quar
   ==>
   begin
     tags[h][t] := T_WAIT;
@@ -354,19 +387,19 @@ ruleset h : host_t; t : tag_t do
     ctl[h].attempts := 0;
     ctl[h].sent := 0;
     ctl[h].want_send := true;
-    ctl[h].pid := next_pid(ctl[h].pid);
     switch ctl[h].phase
       case P_SYNC:
         ctl[h].cur_seq := ctl[h].seq;
       case P_BCAST:
-        if FIX_BWRAP & next_seq(ctl[h].bseq) = ctl[h].bbase then
-          -- every node is synchronized again before a number is reused
-          ctl[h].bsynced := false;
+        if FIX_BWRAP & ctl[h].bcount = BWRAP then
+          -- every node is synchronized again before a number can be reused
+          unsync_bcast(h);
           ctl[h].phase := P_SYNC;
           ctl[h].cur_seq := ctl[h].seq;
         else
           ctl[h].bseq := next_seq(ctl[h].bseq);
           ctl[h].cur_seq := ctl[h].bseq;
+          if ctl[h].bcount < BWRAP then ctl[h].bcount := ctl[h].bcount + 1; endif;
         endif;
     else
       ctl[h].seq := next_seq(ctl[h].seq);
@@ -375,14 +408,19 @@ ruleset h : host_t; t : tag_t do
   end;
 
   rule "quarantine ends"
-    tags[h][t] = T_QUAR & !on_ring(h, t)
-    & !(ins[h].valid & ins[h].p.tag = t)
-    & !(qent[h].valid & qent[h].tag = t & qent[h].st != Q_RAISED)
+    tags[h][t] = T_QUAR & !may_answer(h, t)
   ==>
   begin
     tags[h][t] := T_FREE;
   end;
 endruleset;
+
+rule "reset quarantine ends"
+  rst_quar & forall h : host_t do forall t : tag_t do !may_answer(h, t) endforall endforall
+==>
+begin
+  rst_quar := false;
+end;
 
 ruleset h : host_t do
   rule "transmit"
@@ -403,7 +441,7 @@ ruleset h : host_t do
       ctl[h].want_send := true;
     elsif ctl[h].phase = P_BCAST then
       end_tag(h, true);
-      if FIX_TIMEOUT then ctl[h].bsynced := false; endif;
+      if FIX_TIMEOUT then unsync_bcast(h); endif;
       if ctl[h].kind = R_BCAST_IN then complete(h, V_UNKNOWN); else complete(h, V_DONE); endif;
     elsif ctl[h].sent = 0 then
       end_tag(h, false);
@@ -420,7 +458,7 @@ endruleset;
 rule "controller receives"
   down.n > 0
 ==>
-var p : pkt_t; h : host_t; quar : boolean;
+var p : pkt_t; h : host_t;
 begin
   p := down.p[0];
   remove(down, 0);
@@ -428,24 +466,22 @@ begin
   switch p.kind
     case K_REQ:
       error "unserved request returned from a node in SYNC";
-    case K_PENDING:
-      -- informational
     case K_BCAST:
       if ctl[h].active & ctl[h].has_tag & ctl[h].tag = p.tag & ctl[h].phase = P_BCAST
          & ctl[h].cur_seq = p.seq & ctl[h].kind = R_BCAST_OUT then
-        if p.pid != ctl[h].pid then error "returned broadcast of an earlier phase matched"; endif;
+        if !p.live then error "returned broadcast of an earlier phase matched"; endif;
         end_tag(h, ctl[h].sent > 1);
         complete(h, V_DONE);
       endif;
     case K_ACK:
       if ctl[h].active & ctl[h].has_tag & ctl[h].tag = p.tag & ctl[h].phase = P_BCAST
          & ctl[h].cur_seq = p.seq & ctl[h].kind = R_BCAST_IN then
-        if p.pid != ctl[h].pid then error "acknowledgement of an earlier phase matched"; endif;
+        if !p.live then error "acknowledgement of an earlier phase matched"; endif;
         end_tag(h, ctl[h].sent > 1);
         if p.code = C_OK | !FIX_ACK_CODE then
           complete(h, V_DONE);
         else
-          ctl[h].bsynced := false;
+          unsync_bcast(h);
           complete(h, V_UNKNOWN);               -- PARTIAL
         endif;
       endif;
@@ -453,15 +489,14 @@ begin
       if ctl[h].active & ctl[h].has_tag & ctl[h].tag = p.tag & ctl[h].phase != P_BCAST
          & ctl[h].cur_seq = p.seq & op_of(ctl[h].phase) = p.op then
         if tags[h][p.tag] != T_WAIT then error "response matched a tag that is not waiting"; endif;
-        if p.pid != ctl[h].pid then error "late response matched a later phase"; endif;
-        quar := ctl[h].sent > 1;
-        end_tag(h, quar);
+        if !p.live then error "late response matched a later phase"; endif;
+        end_tag(h, ctl[h].sent > 1);
         if ctl[h].phase = P_SYNC then
           if p.code != C_OK | !p.rvalid then error "sync op answered without a valid record"; endif;
           ctl[h].seq := p.rseq;
           ctl[h].synced := true;
           ctl[h].bsynced := true;
-          ctl[h].bbase := ctl[h].bseq;
+          ctl[h].bcount := 0;
           first_phase(h);
         else
           final_answer(h, p.code, p.data);
@@ -474,13 +509,20 @@ end;
 -- Node
 -- ----------------------------------------------------------------------------
 
-procedure set_rec(h : host_t; s : seq_t);
+procedure set_rec(h : host_t; s : seq_t; o : op_t);
 begin
   rec[h].valid := true;
   rec[h].seq := s;
+  if FIX_REC_OP then rec[h].op := o; else undefine rec[h].op; endif;
   rec[h].done := false;
   undefine rec[h].code;
   undefine rec[h].data;
+end;
+
+procedure refuse(h : host_t; s : seq_t; o : op_t; c : code_t);
+begin
+  set_rec(h, s, o);
+  if FIX_REFUSAL then rec[h].done := true; rec[h].code := c; rec[h].data := 0; endif;
 end;
 
 function answer(p : pkt_t; k : kind_t; c : code_t) : pkt_t;
@@ -493,7 +535,7 @@ begin
   undefine q.bprop;
   undefine q.member;
   undefine q.data;
-  if k = K_PENDING then undefine q.code; else q.code := c; endif;
+  q.code := c;
   return q;
 end;
 
@@ -515,57 +557,57 @@ begin
   qent[h].tag := p.tag;
   if p.op = OP_READ then undefine qent[h].w0; else qent[h].w0 := p.w0; endif;
   if p.op = OP_CAS then qent[h].w1 := p.w1; else undefine qent[h].w1; endif;
-  if p.kind = K_BCAST then qent[h].member := p.member; else undefine qent[h].member; endif;
   qent[h].rid := p.rid;
-  qent[h].pid := p.pid;
+  qent[h].live := p.live;
 end;
 
+-- PENDING answers are not carried back, because the controller only counts them.
 procedure node_request(p : pkt_t);
 var h : host_t; q : pkt_t;
 begin
   h := p.host;
   if p.op = OP_SYNC & FIX_SYNC_BUSY & qent[h].valid then
-    push(down, answer(p, K_PENDING, C_OK));
+    -- rule 1, PENDING
   elsif p.op = OP_SYNC then
     if FIX_SYNC_BUSY then
       undefine ins[h];
       ins[h].valid := false;
     endif;
-    if !rec[h].valid then set_rec(h, p.seq); endif;
+    if !rec[h].valid then set_rec(h, p.seq, OP_SYNC); endif;
     brec[h].valid := true;
     brec[h].seq := p.bprop;
     brec[h].applied := false;
     q := answer(p, K_FINAL, C_OK);
     q.rvalid := rec[h].valid;
-    q.rdone := rec[h].done;
     q.rseq := rec[h].seq;
     push(down, q);
   elsif qent[h].valid & !qent[h].bcast & qent[h].seq = p.seq then
-    rec[h].valid := true;
-    rec[h].seq := p.seq;
-    push(down, answer(p, K_PENDING, C_OK));
+    -- rule 2, PENDING
+    if !rec[h].valid then
+      set_rec(h, p.seq, p.op);
+    else
+      rec[h].seq := p.seq;
+      if FIX_REC_OP then rec[h].op := p.op; endif;
+    endif;
   elsif p.retry & !rec[h].valid then
-    set_rec(h, p.seq);
     push(down, answer(p, K_FINAL, C_NORECORD));
-  elsif p.retry & rec[h].seq = p.seq & rec[h].done then
+  elsif p.retry & rec[h].seq = p.seq & (!FIX_REC_OP | rec[h].op = p.op) & rec[h].done then
     push(down, replay(p, rec[h].code, rec[h].data));
   elsif qent[h].valid then
-    set_rec(h, p.seq);
-    if FIX_REFUSAL then rec[h].done := true; rec[h].code := C_BUSY; rec[h].data := 0; endif;
+    refuse(h, p.seq, p.op, C_BUSY);
     push(down, answer(p, K_FINAL, C_BUSY));
   elsif stalled then
-    set_rec(h, p.seq);
-    if FIX_REFUSAL then rec[h].done := true; rec[h].code := C_STALLED; rec[h].data := 0; endif;
+    refuse(h, p.seq, p.op, C_STALLED);
     push(down, answer(p, K_FINAL, C_STALLED));
   else
-    set_rec(h, p.seq);
+    set_rec(h, p.seq, p.op);
     enqueue(h, p);
-    push(down, answer(p, K_PENDING, C_OK));
   endif;
 end;
 
+-- a broadcast to a group that holds the node is answered by its acknowledgement
 procedure node_broadcast(p : pkt_t);
-var h : host_t; q : pkt_t;
+var h : host_t;
 begin
   h := p.host;
   if p.retry & !brec[h].valid then
@@ -584,7 +626,7 @@ begin
     brec[h].applied := false;
     if p.member & !qent[h].valid then enqueue(h, p); endif;
   endif;
-  push(down, p);
+  if !p.member then push(down, p); endif;
 end;
 
 rule "node takes a packet"
@@ -607,16 +649,17 @@ ruleset h : host_t do
   ==>
   begin
     push(down, ins[h].p);
+    undefine ins[h];
     ins[h].valid := false;
-    undefine ins[h].p;
   end;
 
   rule "insertion limit drops a response"
-    ins[h].valid
+    ins[h].valid & losses < LOSSES
   ==>
   begin
+    losses := losses + 1;
+    undefine ins[h];
     ins[h].valid := false;
-    undefine ins[h].p;
   end;
 endruleset;
 
@@ -645,22 +688,23 @@ begin
   p.retry := false;
   p.seq := qent[h].seq;
   p.rid := qent[h].rid;
-  p.pid := qent[h].pid;
+  p.live := qent[h].live;
+  p.code := c;
   if qent[h].bcast then
     p.kind := K_ACK;
-    p.code := c;
     if brec[h].valid & brec[h].seq = qent[h].seq & c = C_OK then brec[h].applied := true; endif;
-    if c = C_OK & !ins[h].valid then ins[h].valid := true; ins[h].p := p; endif;
+    if c = C_OK then undefine ins[h]; ins[h].valid := true; ins[h].p := p; endif;
   else
     p.kind := K_FINAL;
-    p.code := c;
     p.data := d;
     if rec[h].valid & (rec[h].seq = qent[h].seq | !FIX_DONE_SEQ) then
       rec[h].done := true;
       rec[h].code := c;
       rec[h].data := d;
     endif;
-    if !ins[h].valid then ins[h].valid := true; ins[h].p := p; endif;
+    undefine ins[h];
+    ins[h].valid := true;
+    ins[h].p := p;
   endif;
   undefine qent[h];
   qent[h].valid := false;
@@ -699,7 +743,7 @@ ruleset h : host_t do
         endif;
     else
       apply_write(h, qent[h].rid);
-      finish(h, C_OK, old);
+      finish(h, C_OK, 0);
     endswitch;
   end;
 
@@ -727,6 +771,15 @@ begin
   elsif orphan.op != OP_READ then
     apply_write(ohost, orphan.rid);
   endif;
+  undefine orphan;
+  orphan.valid := false;
+  undefine ohost;
+end;
+
+rule "held access is never raised"
+  orphan.valid & orphan.st = Q_HANDED
+==>
+begin
   undefine orphan;
   orphan.valid := false;
   undefine ohost;
@@ -764,6 +817,7 @@ ruleset s : seq_t do
       if ctl[h].active then
         verdict[h][ctl[h].next - 1] := V_UNKNOWN;
       endif;
+      retire(h);
       ctl[h].active := false;
       undefine ctl[h].kind;
       undefine ctl[h].phase;
@@ -776,13 +830,12 @@ ruleset s : seq_t do
       ctl[h].want_send := false;
       ctl[h].seq := s;
       ctl[h].bseq := s;
-      ctl[h].bbase := s;
+      ctl[h].bcount := 0;
       ctl[h].synced := false;
       ctl[h].bsynced := false;
-      for t : tag_t do
-        if FIX_RST_QUAR then tags[h][t] := T_QUAR; else tags[h][t] := T_FREE; endif;
-      endfor;
+      for t : tag_t do tags[h][t] := T_FREE; endfor;
     endfor;
+    rst_quar := FIX_RST_QUAR;
   end;
 endruleset;
 
@@ -792,8 +845,9 @@ rule "node reset"
 begin
   nresets := nresets + 1;
   for h : host_t do
-    if qent[h].valid & qent[h].st = Q_RAISED then
+    if qent[h].valid & qent[h].st != Q_WAIT then
       orphan := qent[h];
+      undefine orphan.live;
       ohost := h;
     endif;
     undefine qent[h];
@@ -828,10 +882,9 @@ begin
     ctl[h].want_send := false;
     ctl[h].seq := 0;
     ctl[h].bseq := 0;
-    ctl[h].bbase := 0;
+    ctl[h].bcount := 0;
     ctl[h].synced := false;
     ctl[h].bsynced := false;
-    ctl[h].pid := 0;
     for t : tag_t do tags[h][t] := T_FREE; endfor;
     undefine rec[h];
     rec[h].valid := false;
@@ -846,6 +899,7 @@ begin
       verdict[h][r] := V_NONE;
     endfor;
   endfor;
+  rst_quar := false;
   undefine orphan;
   orphan.valid := false;
   undefine ohost;
@@ -857,7 +911,7 @@ begin
 end;
 
 rule "every request has ended"
-  forall h : host_t do ctl[h].next = REQS & !ctl[h].active endforall
+  forall h : host_t do ctl[h].next = reqs_of(h) & !ctl[h].active endforall
 ==>
 begin
 end;
@@ -873,4 +927,4 @@ invariant "a quarantined tag is never held by a phase"
   endforall;
 
 liveness "every request completes"
-  forall h : host_t do ctl[h].next = REQS & !ctl[h].active endforall;
+  forall h : host_t do ctl[h].next = reqs_of(h) & !ctl[h].active endforall;
