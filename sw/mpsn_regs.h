@@ -136,10 +136,10 @@
 
 /* CPL_LEVEL */
 #define MPSN_CPL_LEVEL_HELD_SHIFT     0u
-#define MPSN_CPL_LEVEL_HELD_MASK      0x0000007Fu
+#define MPSN_CPL_LEVEL_HELD_MASK      0x000000FFu
 #define MPSN_CPL_LEVEL_RESERVED_SHIFT 8u
-#define MPSN_CPL_LEVEL_RESERVED_MASK  0x00007F00u
-#define MPSN_CPL_DEPTH                64u
+#define MPSN_CPL_LEVEL_RESERVED_MASK  0x0000FF00u
+#define MPSN_CPL_DEPTH                128u
 
 /* Field widths of the timing registers */
 #define MPSN_TIME_MASK             0x00FFFFFFu

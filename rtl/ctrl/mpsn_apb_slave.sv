@@ -247,22 +247,23 @@ module mpsn_apb_slave
   // Completion FIFO
   // ===========================================================================
 
-  cpl_entry_t [CplDepth-1:0] fifo_q;
-  logic       [ CplPtrW-1:0] wr_ptr_q;
-  logic       [ CplPtrW-1:0] rd_ptr_q;
-  cpl_level_t                held_q;
-  cpl_level_t                reserved_q;
-  cpl_level_t                used_q;
-  cpl_entry_t                head;
-  cpl_entry_t                incoming;
-  logic                      head_valid;
-  logic                      write;
-  logic                      pop;
+  // Entries are kept in the RAM, and the oldest one or two are prefetched into
+  // the head and next registers. CPL_HEAD and CPL_DATA read the head register,
+  // and the RAM is driven from registered state only, so the bus decode never
+  // reaches the macro pins. The counts drop at capture, but the head register
+  // moves in the access cycle, off the decode path. No capture can fall in
+  // that cycle.
+  localparam int unsigned CplEntryW = $bits(cpl_entry_t);
+
+  cpl_entry_t incoming;
+  logic       write;
+  logic       pop;
+  cpl_level_t held_q;
+  cpl_level_t reserved_q;
+  cpl_level_t used_q;
 
   assign cpl_ready_o = 1'b1;
   assign write = cpl_valid_i;
-  assign head = fifo_q[rd_ptr_q];
-  assign head_valid = (held_q != '0);
   assign cpl_free = (used_q != CplFull);
 
   assign incoming = '{
@@ -273,41 +274,131 @@ module mpsn_apb_slave
           data: cpl_i.data
       };
 
+  // RAM side
+  logic       [  CplPtrW-1:0] ram_wr_ptr_q;
+  logic       [  CplPtrW-1:0] ram_rd_ptr_q;
+  cpl_level_t                 ram_count_q;
+  logic                       ram_read_q;
+  logic                       ram_write;
+  logic                       ram_read;
+  logic       [CplEntryW-1:0] ram_rdata;
+
+  // Prefetch registers
+  logic                       pop_q;
+  cpl_entry_t                 head_q;
+  cpl_entry_t                 next_q;
+  logic                       head_valid_q;
+  logic                       next_valid_q;
+  cpl_entry_t                 head_d;
+  cpl_entry_t                 next_d;
+  logic                       head_valid_d;
+  logic                       next_valid_d;
+  logic                       prefetch_room;
+  logic                       bypass;
+  logic                       fill;
+  cpl_entry_t                 fill_entry;
+
+  // Two prefetch slots, counting a RAM read whose word arrives this cycle
+  assign prefetch_room = !next_valid_q && !(head_valid_q && ram_read_q);
+
+  // A completion goes straight to the prefetch registers when nothing older
+  // waits in the RAM, so it is visible in the next cycle.
+  assign bypass = write && (ram_count_q == '0) && !ram_read_q && !next_valid_q;
+  assign ram_write = write && !bypass;
+  assign ram_read = (ram_count_q != '0) && prefetch_room;
+  assign fill = ram_read_q || bypass;
+  assign fill_entry = ram_read_q ? cpl_entry_t'(ram_rdata) : incoming;
+
+  mpsn_ram_1r1w #(
+      .Depth(CplDepth),
+      .Width(CplEntryW)
+  ) u_cpl_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (ram_write),
+      .wr_addr_i(ram_wr_ptr_q),
+      .wr_data_i(incoming),
+      .rd_en_i  (ram_read),
+      .rd_addr_i(ram_rd_ptr_q),
+      .rd_data_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_wr_ptr_q <= '0;
+      ram_rd_ptr_q <= '0;
+      ram_count_q  <= '0;
+      ram_read_q   <= 1'b0;
+    end else begin
+      if (ram_write) begin
+        ram_wr_ptr_q <= ram_wr_ptr_q + 1'b1;
+      end
+      if (ram_read) begin
+        ram_rd_ptr_q <= ram_rd_ptr_q + 1'b1;
+      end
+      ram_count_q <= ram_count_q + cpl_level_t'(ram_write) - cpl_level_t'(ram_read);
+      ram_read_q  <= ram_read;
+    end
+  end
+
   // Reading CPL_HEAD pops an entry without data, CPL_DATA pops one with data.
   // The pop is taken at capture, because the access cycle always follows.
   always_comb begin
     pop = 1'b0;
-    if (capture && (kind == AccessLocalRead) && head_valid) begin
+    if (capture && (kind == AccessLocalRead) && head_valid_q) begin
       if (index == RegCplHead) begin
-        pop = !head.has_data;
+        pop = !head_q.has_data;
       end else if (index == RegCplData) begin
-        pop = head.has_data;
+        pop = head_q.has_data;
+      end
+    end
+  end
+
+  // Pop first, then the new word takes the first free slot
+  always_comb begin
+    head_d       = head_q;
+    next_d       = next_q;
+    head_valid_d = head_valid_q;
+    next_valid_d = next_valid_q;
+    if (pop_q) begin
+      head_d       = next_q;
+      head_valid_d = next_valid_q;
+      next_valid_d = 1'b0;
+    end
+    if (fill) begin
+      if (head_valid_d) begin
+        next_d       = fill_entry;
+        next_valid_d = 1'b1;
+      end else begin
+        head_d       = fill_entry;
+        head_valid_d = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_q <= '0;
-    end else if (write) begin
-      fifo_q[wr_ptr_q] <= incoming;
+      pop_q        <= 1'b0;
+      head_q       <= '0;
+      next_q       <= '0;
+      head_valid_q <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else begin
+      pop_q        <= pop;
+      head_q       <= head_d;
+      next_q       <= next_d;
+      head_valid_q <= head_valid_d;
+      next_valid_q <= next_valid_d;
     end
   end
 
+  // Entries held and reserved
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q   <= '0;
-      rd_ptr_q   <= '0;
       held_q     <= '0;
       reserved_q <= '0;
       used_q     <= '0;
     end else begin
-      if (write) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
       held_q     <= held_q + cpl_level_t'(write) - cpl_level_t'(pop);
       reserved_q <= reserved_q + cpl_level_t'(accept) - cpl_level_t'(write);
       used_q     <= used_q + cpl_level_t'(accept) - cpl_level_t'(pop);
@@ -333,22 +424,22 @@ module mpsn_apb_slave
       RegDescPoll: local_rdata = {desc_timeout_q, desc_interval_q};
       RegTicket:   local_rdata[TicketW-1:0] = ticket_q;
       RegCplHead: begin
-        if (head_valid) begin
+        if (head_valid_q) begin
           local_rdata[31]    = 1'b1;
-          local_rdata[30]    = head.has_data;
-          local_rdata[27:24] = head.code;
-          local_rdata[21:20] = head.ring;
-          local_rdata[7:0]   = head.ticket;
+          local_rdata[30]    = head_q.has_data;
+          local_rdata[27:24] = head_q.code;
+          local_rdata[21:20] = head_q.ring;
+          local_rdata[7:0]   = head_q.ticket;
         end
       end
       RegCplData: begin
-        if (head_valid && head.has_data) begin
-          local_rdata = head.data;
+        if (head_valid_q && head_q.has_data) begin
+          local_rdata = head_q.data;
         end
       end
       RegCplLevel: begin
-        local_rdata[6:0]  = held_q;
-        local_rdata[14:8] = reserved_q;
+        local_rdata[CplLevelW-1:0]   = held_q;
+        local_rdata[CplLevelW+7:8] = reserved_q;
       end
       default: ;
     endcase
@@ -379,9 +470,32 @@ module mpsn_apb_slave
   `MPSN_ASSERT(CplForApb, cpl_valid_i |-> cpl_i.host == HostApb, clk_i, rst_ni)
   `MPSN_ASSERT(UsedIsSum, used_q == held_q + reserved_q, clk_i, rst_ni)
   `MPSN_ASSERT(UsedBound, used_q <= CplFull, clk_i, rst_ni)
-  `MPSN_ASSERT(PointersAgree, wr_ptr_q == rd_ptr_q + held_q[CplPtrW-1:0], clk_i, rst_ni)
   `MPSN_ASSERT(PopHeld, pop |-> held_q != '0, clk_i, rst_ni)
   `MPSN_ASSERT(NoPushAndPop, !(accept && pop), clk_i, rst_ni)
+
+  // RAM and prefetch registers
+  `MPSN_ASSERT(HeldIsSum, held_q + cpl_level_t'(pop_q) == ram_count_q + cpl_level_t'($countones
+               ({head_valid_q, next_valid_q, ram_read_q})), clk_i, rst_ni)
+  `MPSN_ASSERT(PointersAgree, ram_wr_ptr_q == ram_rd_ptr_q + ram_count_q[CplPtrW-1:0], clk_i,
+               rst_ni)
+  `MPSN_ASSERT(RamNoOverflow, ram_write |-> ram_count_q < CplFull, clk_i, rst_ni)
+  `MPSN_ASSERT(NextBehindHead, next_valid_q |-> head_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT(FillHasSlot, fill && !pop_q |-> !next_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT(OneFill, !(ram_read_q && bypass), clk_i, rst_ni)
+  `MPSN_ASSERT(BypassOnlyWhenEmpty, bypass |-> ram_count_q == '0 && !ram_read_q, clk_i, rst_ni)
+  `MPSN_ASSERT(PoppedStillHead, pop_q |-> head_valid_q, clk_i, rst_ni)
+
+  // The RAM latency never shows at the bus. Outside the access cycle of a
+  // pop, the head register is valid exactly when an entry is held.
+  `MPSN_ASSERT(HeadPrefetched, !pop_q |-> head_valid_q == (held_q != '0), clk_i, rst_ni)
+  `MPSN_ASSERT(NoCaptureAfterPop, pop |=> !capture, clk_i, rst_ni)
+  `MPSN_ASSERT(EmptyCplVisible, write && held_q == '0 |=> head_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(HeadKnown, head_valid_q ? head_q : '0, clk_i, rst_ni)
+
+  `MPSN_COVER(CoverBypass, bypass && head_valid_q, clk_i, rst_ni)
+  `MPSN_COVER(CoverPopWithFill, pop_q && fill, clk_i, rst_ni)
+  `MPSN_COVER(CoverPopWithWrite, pop && write, clk_i, rst_ni)
+  `MPSN_COVER(CoverFifoFull, held_q == CplFull, clk_i, rst_ni)
 
   `MPSN_ASSERT_KNOWN(ApbOutKnown, {pready_o, pslverr_o}, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(ReqKnown, req_valid_o, clk_i, rst_ni)

@@ -11,9 +11,9 @@ package mpsn_host_pkg;
   // ===========================================================================
 
   localparam int unsigned CsrIndexW = 10;
-  localparam int unsigned CplDepth = 64;
-  localparam int unsigned CplPtrW = 6;
-  localparam int unsigned CplLevelW = 7;
+  localparam int unsigned CplDepth = 128;
+  localparam int unsigned CplPtrW = $clog2(CplDepth);
+  localparam int unsigned CplLevelW = CplPtrW + 1;
   localparam int unsigned NumCounters = 8;
   localparam int unsigned CounterW = 16;
   localparam int unsigned TickDivW = 12;

@@ -2,6 +2,7 @@
 +incdir+rtl
 rtl/mpsn_pkg.sv
 rtl/ctrl/mpsn_host_pkg.sv
+rtl/common/mpsn_ram_1r1w.sv
 rtl/ctrl/mpsn_timebase.sv
 rtl/ctrl/mpsn_host_router.sv
 rtl/ctrl/mpsn_csr.sv

@@ -12,7 +12,7 @@ module mpsn_apb_tb;
   localparam bit BcastBuilt = 1'b1;
   localparam int WatchdogCycles = 600000;
   localparam int QueueSlots = 8;
-  localparam int CplLatency = 4;
+  localparam int CplLatency = 2;
   localparam int RandomOps = 3000;
 
   // ===========================================================================
@@ -267,9 +267,9 @@ module mpsn_apb_tb;
   // Ring stand-ins
   // ===========================================================================
 
-  host_req_t                              ring_queue   [NumRings] [$];
-  host_req_t                              ring_inflight[NumRings] [$];
-  int                                     queue_level  [NumRings];
+  host_req_t                              ring_queue    [NumRings] [$];
+  host_req_t                              ring_inflight [NumRings] [$];
+  int                                     queue_level   [NumRings];
   logic      [NumRings-1:0]               stall;
   logic      [NumRings-1:0]               serve;
   logic                                   cpl_hold;
@@ -280,6 +280,9 @@ module mpsn_apb_tb;
   int                                     tick_count;
   int                                     tick_last;
   int                                     tick_period;
+  int                                     cpl_data_mode;
+  int                                     force_cycle;
+  int                                     force_ring;
 
   always_comb begin
     for (int r = 0; r < NumRings; r++) begin
@@ -295,7 +298,7 @@ module mpsn_apb_tb;
     c.ring     = ring;
     c.ticket   = ticket;
     c.code     = cpl_code_e'($urandom_range(15, 0));
-    c.has_data = $urandom_range(1, 0) != 0;
+    c.has_data = (cpl_data_mode < 0) ? ($urandom_range(1, 0) != 0) : (cpl_data_mode != 0);
     c.data     = $urandom();
     return c;
   endfunction
@@ -358,10 +361,10 @@ module mpsn_apb_tb;
         end
         if (ring_cpl_ready[r] && !ring_cpl_valid[r])
           fail($sformatf("ring %0d ready without valid", r));
-        if ((!ring_cpl_valid[r] || ring_cpl_ready[r]) && !cpl_hold && ring_inflight[r].size() != 0 &&
-            $urandom_range(
+        if ((!ring_cpl_valid[r] || ring_cpl_ready[r]) && ring_inflight[r].size() != 0 &&
+            ((!cpl_hold && $urandom_range(
                 2, 0
-            ) == 0) begin
+            ) == 0) || (cycle == force_cycle && r == force_ring))) begin
           int pick;
           ticket_t ticket;
           pick   = $urandom_range(ring_inflight[r].size() - 1, 0);
@@ -432,6 +435,7 @@ module mpsn_apb_tb;
   logic [NumRings-1:0] snap_ready;
   int                  snap_used;
   int                  snap_cycle;
+  logic                snap_cpl;
   logic                reset_in_xfer;
   int                  max_waits;
 
@@ -443,6 +447,7 @@ module mpsn_apb_tb;
       for (int r = 0; r < NumRings; r++) snap_ready[r] = ring_req_ready[r][HostApb];
       snap_used  = model_used;
       snap_cycle = cycle;
+      snap_cpl   = host_cpl_valid[HostApb];
     end
   end
 
@@ -450,6 +455,13 @@ module mpsn_apb_tb;
     if (!rst_n && pready) fail("pready high in reset");
     if (!rst_n) reset_in_xfer = 1'b1;
   end
+
+  // Reads of the CSR page take one wait state, except at 0x010 to 0x03F
+  function automatic int wait_states(logic write, logic [31:0] addr);
+    if (write || addr[31:12] != 20'h0) return 0;
+    if (addr[11:6] == 6'h0 && addr[5:4] != 2'b00) return 0;
+    return 1;
+  endfunction
 
   task automatic apb_xfer(input logic write, input logic [31:0] addr, input word_t wdata,
                           input logic [3:0] strb, output word_t rdata, output logic err);
@@ -470,7 +482,8 @@ module mpsn_apb_tb;
       @(negedge clk);
       waits++;
     end
-    if (!reset_in_xfer && waits > 2) fail($sformatf("%0d wait states at %h", waits, addr));
+    if (!reset_in_xfer && waits != wait_states(write, addr))
+      fail($sformatf("%0d wait states at %h", waits, addr));
     if (!reset_in_xfer && waits > max_waits) max_waits = waits;
     rdata = prdata;
     err   = pslverr;
@@ -525,7 +538,7 @@ module mpsn_apb_tb;
       @(negedge clk);
       waits++;
     end
-    if (!reset_in_xfer && waits > 2) fail($sformatf("%0d wait states at %h", waits, addr));
+    if (!reset_in_xfer && waits != 0) fail($sformatf("%0d wait states at %h", waits, addr));
     if (!reset_in_xfer && waits > max_waits) max_waits = waits;
     want_err = !valid_push || !snap_ready[req.ring] || (snap_used >= CplDepth);
     if (pslverr !== want_err) begin
@@ -688,7 +701,7 @@ module mpsn_apb_tb;
   task automatic check_level();
     word_t level;
     reg_read(AdrCplLevel, level);
-    if (level !== {17'd0, 7'(model_accepted - model_delivered), 1'b0, 7'(model_delivered - model_popped)}) begin
+    if (level !== {16'd0, 8'(model_accepted - model_delivered), 8'(model_delivered - model_popped)}) begin
       fail($sformatf(
            "CPL_LEVEL %h, expected held %0d reserved %0d",
            level,
@@ -896,14 +909,14 @@ module mpsn_apb_tb;
       ring = i % NumRings;
       while (queue_level[ring] >= QueueSlots - 1) @(negedge clk);
       window_write(ring, i, i, i, went);
-      if (!went) fail($sformatf("push %0d refused requests_before 64 entries", i));
+      if (!went) fail($sformatf("push %0d refused with %0d entries", i, CplDepth));
     end
     repeat (40) @(negedge clk);
     window_write(0, 1, 1, 1, went);
-    if (went) fail("push accepted with 64 entries reserved");
+    if (went) fail($sformatf("push accepted with %0d entries reserved", CplDepth));
     desc_load('{op: OpWrite, ring: 2'd1, node: 6'd2, default: '0});
     desc_push(went);
-    if (went) fail("descriptor push accepted with 64 entries reserved");
+    if (went) fail($sformatf("descriptor push accepted with %0d entries reserved", CplDepth));
     check_level();
 
     // Completions fill the FIFO and still leave no entry free
@@ -911,7 +924,7 @@ module mpsn_apb_tb;
     quiesce();
     check_level();
     window_write(1, 1, 1, 1, went);
-    if (went) fail("push accepted with 64 entries held");
+    if (went) fail($sformatf("push accepted with %0d entries held", CplDepth));
 
     // One read frees one entry
     begin
@@ -1123,6 +1136,179 @@ module mpsn_apb_tb;
   endtask
 
   // ===========================================================================
+  // Completion FIFO under load
+  // ===========================================================================
+
+  // Pushes count window writes over the rings and waits until every
+  // completion is held
+  task automatic fill_completions(input int count);
+    logic went;
+    int   ring;
+    serve    = '1;
+    cpl_hold = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      ring = i % NumRings;
+      while (queue_level[ring] >= QueueSlots - 1) @(negedge clk);
+      window_write(ring, i % NumNodes, i, $urandom(), went);
+      if (!went) fail($sformatf("push %0d of %0d refused", i, count));
+    end
+    quiesce();
+    if (exp_cpl.size() != count)
+      fail($sformatf("%0d completions held, %0d pushed", exp_cpl.size(), count));
+  endtask
+
+  // One pop read, CPL_HEAD for an entry without data and CPL_DATA otherwise
+  task automatic pop_read(input logic by_data, output int capture_cycle);
+    word_t    value;
+    exp_cpl_t want;
+    reg_read(by_data ? AdrCplData : AdrCplHead, value);
+    capture_cycle = snap_cycle;
+    if (exp_cpl.size() == 0) begin
+      fail("pop read with no completion expected");
+      return;
+    end
+    want = exp_cpl.pop_front();
+    model_used--;
+    model_popped++;
+    if (by_data) begin
+      if (value !== want.cpl.data)
+        fail($sformatf(
+             "CPL_DATA %h, expected %h of ticket %0d", value, want.cpl.data, want.cpl.ticket));
+    end else if (value !== {1'b1, 1'b0, 2'b00, want.cpl.code, 2'b00, want.cpl.ring, 12'd0,
+                            want.cpl.ticket}) begin
+      fail($sformatf("CPL_HEAD %h, expected %p", value, want.cpl));
+    end
+  endtask
+
+  // A full FIFO is emptied by pops on every other cycle, the highest rate the
+  // bus allows, first by CPL_HEAD and then by CPL_DATA.
+  task automatic test_back_to_back_pops();
+    int capture_cycle;
+    int last_capture;
+    for (int mode = 0; mode < 2; mode++) begin
+      cpl_data_mode = mode;
+      fill_completions(CplDepth);
+      check_level();
+      last_capture = -1;
+      for (int i = 0; i < CplDepth; i++) begin
+        pop_read(mode != 0, capture_cycle);
+        if (last_capture >= 0 && capture_cycle != last_capture + 2)
+          fail($sformatf(
+               "pop %0d captured %0d cycles after the last", i, capture_cycle - last_capture));
+        last_capture = capture_cycle;
+      end
+      csr_check(AdrCplHead, 32'h0, "CPL_HEAD after back-to-back pops");
+      csr_check(AdrCplData, 32'h0, "CPL_DATA after back-to-back pops");
+      check_level();
+    end
+
+    // Half full, pops racing the completions still arriving
+    cpl_data_mode = -1;
+    for (int i = 0; i < 3 * CplDepth / 2; i++) begin
+      logic unused_went;
+      logic unused_got;
+      if (model_used < CplDepth && $urandom_range(1, 0) == 0) begin
+        window_write(i % NumRings, i % NumNodes, i, $urandom(), unused_went);
+      end else begin
+        read_completion(unused_got);
+      end
+    end
+    quiesce();
+    drain_completions();
+    check_level();
+  endtask
+
+  // A completion reaches the slave in the capture cycle of a CPL_HEAD pop,
+  // with one to three older entries held. The completion is released at a
+  // fixed cycle and the read start is swept across it.
+  task automatic test_pop_meets_cpl();
+    logic went;
+    int   hits;
+    int   unused_capture;
+    int   guard;
+    cpl_data_mode = 0;
+    serve         = '1;
+    for (int held = 0; held < 4; held++) begin
+      hits = 0;
+      for (int delay = 0; delay < 6; delay++) begin
+        cpl_hold = 1'b1;
+        for (int i = 0; i <= held; i++) begin
+          window_write(0, i, i, $urandom(), went);
+          if (!went) fail("push refused before a pop race");
+        end
+        guard = 0;
+        while (ring_inflight[0].size() != held + 1 && guard < 200) begin
+          @(negedge clk);
+          guard++;
+        end
+        if (ring_inflight[0].size() != held + 1) fail("pop race requests not in flight");
+
+        // Older entries first, one at a time
+        for (int i = 0; i < held; i++) begin
+          force_cycle = cycle + 1;
+          while (model_delivered - model_popped < i + 1) @(negedge clk);
+        end
+        repeat (4) @(negedge clk);
+
+        // The last one races the read
+        force_cycle = cycle + 1;
+        repeat (delay) @(negedge clk);
+        if (held == 0) begin
+          logic unused_got;
+          read_completion(unused_got);
+        end else begin
+          pop_read(1'b0, unused_capture);
+        end
+        if (snap_cpl) hits++;
+        force_cycle = -1;
+        quiesce();
+        drain_completions();
+        check_level();
+      end
+      if (hits == 0) fail($sformatf("no pop met a completion with %0d entries held", held));
+    end
+    cpl_data_mode = -1;
+  endtask
+
+  // Core reset while the FIFO drains with most entries in the RAM. Nothing
+  // of the old contents may show after the release.
+  task automatic test_reset_draining();
+    logic unused_went;
+    logic got_one;
+    logic reset_over;
+    int   popped;
+    cpl_data_mode = 0;
+    fill_completions(CplDepth - 20);
+    check_level();
+    reset_over = 1'b0;
+    popped     = 0;
+    fork
+      begin
+        pulse_reset(120, 3);
+        reset_over = 1'b1;
+      end
+      while (!reset_over) begin
+        read_completion(got_one);
+        if (got_one) popped++;
+      end
+    join
+    if (popped < 20 || popped > 70) fail($sformatf("%0d pops before the reset", popped));
+    csr_check(AdrCplHead, 32'h0, "CPL_HEAD after reset in mid-drain");
+    check_level();
+
+    // New entries fill the RAM over the old ones
+    cpl_data_mode = -1;
+    fill_completions(40);
+    check_level();
+    drain_completions();
+    check_level();
+    window_write(1, 1, 1, 1, unused_went);
+    quiesce();
+    drain_completions();
+    check_level();
+  endtask
+
+  // ===========================================================================
   // Random traffic
   // ===========================================================================
 
@@ -1260,25 +1446,28 @@ module mpsn_apb_tb;
   // ===========================================================================
 
   initial begin
-    errors      = 0;
-    cycle       = 0;
-    psel        = 1'b0;
-    penable     = 1'b0;
-    pwrite      = 1'b0;
-    paddr       = '0;
-    pwdata      = '0;
-    pstrb       = '0;
-    stall       = '0;
-    serve       = '1;
-    cpl_hold    = 1'b0;
-    event_rate  = 0;
-    event_pause = 1'b0;
-    ring_status = '0;
-    tick_count  = 0;
-    tick_last   = 0;
-    tick_period = 0;
-    max_waits   = 0;
-    rst_n       = 1'b0;
+    errors        = 0;
+    cycle         = 0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    stall         = '0;
+    serve         = '1;
+    cpl_hold      = 1'b0;
+    event_rate    = 0;
+    event_pause   = 1'b0;
+    ring_status   = '0;
+    tick_count    = 0;
+    tick_last     = 0;
+    tick_period   = 0;
+    max_waits     = 0;
+    cpl_data_mode = -1;
+    force_cycle   = -1;
+    force_ring    = 0;
+    rst_n         = 1'b0;
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1295,6 +1484,9 @@ module mpsn_apb_tb;
     $display("INFO    pushes and completions checked");
     test_exhaustion();
     $display("INFO    reservation exhaustion checked");
+    test_back_to_back_pops();
+    test_pop_meets_cpl();
+    $display("INFO    back-to-back pops and pop races checked");
     test_registers_live();
     test_timebase();
     $display("INFO    status, interrupt and timebase checked");
@@ -1303,6 +1495,7 @@ module mpsn_apb_tb;
     test_random(RandomOps);
     $display("INFO    random traffic checked, %0d requests", model_accepted);
     test_reset();
+    test_reset_draining();
     $display("INFO    reset under traffic checked");
     test_random(RandomOps / 3);
 
