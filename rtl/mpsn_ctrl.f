@@ -12,6 +12,7 @@ rtl/ctrl/mpsn_engine_start.sv
 rtl/ctrl/mpsn_engine_events.sv
 rtl/ctrl/mpsn_engine_notice.sv
 rtl/ctrl/mpsn_engine_view.sv
+rtl/ctrl/mpsn_engine_update.sv
 rtl/ctrl/mpsn_engine_table.sv
 rtl/ctrl/mpsn_engine_poll.sv
 rtl/ctrl/mpsn_engine.sv

@@ -82,8 +82,6 @@ module mpsn_engine_start
   logic down;
   logic fail;
   logic go;
-  seq_t seq;
-  reg_addr_t phase_addr;
 
   logic [HostSlots-1:0] sync_any;
   node_t [HostSlots-1:0] sync_node;
@@ -104,22 +102,9 @@ module mpsn_engine_start
   assign lookup_host_o = slot.host;
   assign lookup_node_o = node;
 
-  always_comb begin
-    case (step)
-      StepSync: begin
-        seq = lookup_seq_i;
-        phase_addr = reg_addr_t'(lookup_bseq_i);
-      end
-      StepBcast: begin
-        seq = lookup_bseq_i + 1'b1;
-        phase_addr = slot.addr;
-      end
-      default: begin
-        seq = lookup_seq_i + 1'b1;
-        phase_addr = slot.addr;
-      end
-    endcase
-  end
+  // The numbers are registered as looked up and combined after the register,
+  // because the pair lookup ends late in the cycle
+  reg_addr_t addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,10 +114,9 @@ module mpsn_engine_start
       host_o        <= '0;
       node_o        <= '0;
       step_o        <= StepSync;
-      seq_o         <= '0;
       pair_seq_o    <= '0;
       bseq_o        <= '0;
-      phase_addr_o  <= '0;
+      addr_q        <= '0;
       refuse_code_o <= CplOk;
     end else begin
       go_o          <= go;
@@ -141,12 +125,29 @@ module mpsn_engine_start
       host_o        <= slot.host;
       node_o        <= node;
       step_o        <= step;
-      seq_o         <= seq;
       pair_seq_o    <= lookup_seq_i;
       bseq_o        <= lookup_bseq_i;
-      phase_addr_o  <= phase_addr;
+      addr_q        <= slot.addr;
       refuse_code_o <= down ? CplRingDown : CplNodeFailed;
     end
+  end
+
+  // Phase number and address
+  always_comb begin
+    case (step_o)
+      StepSync: begin
+        seq_o = pair_seq_o;
+        phase_addr_o = reg_addr_t'(bseq_o);
+      end
+      StepBcast: begin
+        seq_o = bseq_o + 1'b1;
+        phase_addr_o = addr_q;
+      end
+      default: begin
+        seq_o = pair_seq_o + 1'b1;
+        phase_addr_o = addr_q;
+      end
+    endcase
   end
 
   // ===========================================================================

@@ -244,12 +244,20 @@ module mpsn_engine_table
   // ===========================================================================
 
   tag_t                      evt_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  slot_t                     evt_slot;
+  // verilator lint_on UNUSEDSIGNAL
+  node_t                     evt_node;
   logic                      rx_final;
   logic                      rx_unserved;
   logic                      ack_new;
   logic                      ack_done;
   logic                      ack_bad;
   logic      [   CountW-1:0] ack_count;
+  logic      [  NumTags-1:0] final_hit;
+  logic      [  NumTags-1:0] unserved_hit;
+  logic      [  NumTags-1:0] ack_new_hit;
+  logic      [  NumTags-1:0] ack_bad_hit;
   logic                      fin_cont;
   step_e                     fin_step;
   word_t                     fin_value;
@@ -259,58 +267,64 @@ module mpsn_engine_table
   logic                      fin_sync;
   logic                      fin_unsync;
   seq_t                      fin_seq;
-  logic                      dl_retransmit;
+  logic      [  NumTags-1:0] dl_retransmit_hit;
+  logic      [  NumTags-1:0] dl_end_hit;
   logic                      dl_end;
   logic                      dl_was_sent;
 
   mpsn_engine_events u_events (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .rmw_limit_i     (rmw_limit_i),
-      .slot_i          (slot_q),
-      .abandon_hit_i   (abandon_hit),
-      .map_i           (map),
-      .take_valid_i    (take_valid_i),
-      .take_tag_i      (take_tag_i),
-      .evt_valid_i     (evt_valid_i),
-      .evt_i           (evt_i),
-      .evt_tag_o       (evt_tag),
-      .rx_final_o      (rx_final),
-      .rx_unserved_o   (rx_unserved),
-      .ack_new_o       (ack_new),
-      .ack_done_o      (ack_done),
-      .ack_bad_o       (ack_bad),
-      .ack_count_o     (ack_count),
-      .stale_o         (stale_o),
-      .duplicate_o     (duplicate_o),
-      .fin_cont_o      (fin_cont),
-      .fin_step_o      (fin_step),
-      .fin_value_o     (fin_value),
-      .fin_cas_o       (fin_cas),
-      .fin_code_o      (fin_code),
-      .fin_has_data_o  (fin_has_data),
-      .fin_sync_o      (fin_sync),
-      .fin_unsync_o    (fin_unsync),
-      .fin_seq_o       (fin_seq),
-      .deadline_valid_i(deadline_valid_i),
-      .deadline_tag_i  (deadline_tag_i),
-      .deadline_last_i (deadline_last_i),
-      .dl_retransmit_o (dl_retransmit),
-      .dl_end_o        (dl_end),
-      .dl_was_sent_o   (dl_was_sent)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .rmw_limit_i        (rmw_limit_i),
+      .slot_i             (slot_q),
+      .abandon_hit_i      (abandon_hit),
+      .map_i              (map),
+      .take_valid_i       (take_valid_i),
+      .take_tag_i         (take_tag_i),
+      .evt_valid_i        (evt_valid_i),
+      .evt_i              (evt_i),
+      .evt_tag_o          (evt_tag),
+      .evt_slot_o         (evt_slot),
+      .evt_node_o         (evt_node),
+      .rx_final_o         (rx_final),
+      .rx_unserved_o      (rx_unserved),
+      .ack_new_o          (ack_new),
+      .ack_done_o         (ack_done),
+      .ack_bad_o          (ack_bad),
+      .ack_count_o        (ack_count),
+      .final_hit_o        (final_hit),
+      .unserved_hit_o     (unserved_hit),
+      .ack_new_hit_o      (ack_new_hit),
+      .ack_bad_hit_o      (ack_bad_hit),
+      .stale_o            (stale_o),
+      .duplicate_o        (duplicate_o),
+      .fin_cont_o         (fin_cont),
+      .fin_step_o         (fin_step),
+      .fin_value_o        (fin_value),
+      .fin_cas_o          (fin_cas),
+      .fin_code_o         (fin_code),
+      .fin_has_data_o     (fin_has_data),
+      .fin_sync_o         (fin_sync),
+      .fin_unsync_o       (fin_unsync),
+      .fin_seq_o          (fin_seq),
+      .deadline_valid_i   (deadline_valid_i),
+      .deadline_tag_i     (deadline_tag_i),
+      .deadline_last_i    (deadline_last_i),
+      .dl_end_o           (dl_end),
+      .dl_was_sent_o      (dl_was_sent),
+      .dl_retransmit_hit_o(dl_retransmit_hit),
+      .dl_end_hit_o       (dl_end_hit)
   );
 
   assign phase_timeout_o = dl_end;
 
   // verilator lint_off UNUSEDSIGNAL
-  slot_t evt_slot;
   slot_t dl_slot;
   slot_t st_slot;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign evt_slot = slot_q[evt_tag];
-  assign dl_slot  = slot_q[deadline_tag_i];
-  assign st_slot  = slot_q[st_tag];
+  assign dl_slot = slot_q[deadline_tag_i];
+  assign st_slot = slot_q[st_tag];
 
   // ===========================================================================
   // Notices
@@ -389,224 +403,64 @@ module mpsn_engine_table
   // Slot update
   // ===========================================================================
 
-  always_comb begin
-    slot_d = slot_q;
-    cpl_pend_d = cpl_pend_q;
-    end_pend_d = end_pend_q;
-    end_quar_d = end_quar_q;
-    res_pend_d = res_pend_q;
-    res_tmo_d = res_tmo_q;
-
-    for (int t = 0; t < NumTags; t++) begin
-      logic                taking;
-      logic                returned;
-      logic [AttemptW-1:0] attempts;
-      logic                quarantine;
-
-      taking   = take_valid_i && take_tag_i == tag_t'(t);
-      returned = rx_unserved && evt_tag == tag_t'(t);
-
-      // transmission and returned requests
-      attempts = slot_q[t].attempts;
-      if (taking && attempts != '1) begin
-        attempts = attempts + 1'b1;
-      end
-      if (returned && attempts != '0) begin
-        attempts = attempts - 1'b1;
-      end
-      slot_d[t].attempts = attempts;
-      quarantine = attempts > AttemptW'(1);
-      if (taking) begin
-        slot_d[t].tx_pending = 1'b0;
-        slot_d[t].sent = 1'b1;
-        slot_d[t].returned = 1'b0;
-      end
-      if (returned) begin
-        slot_d[t].tx_pending = 1'b1;
-        slot_d[t].returned   = 1'b1;
-      end
-      if (dl_retransmit && deadline_tag_i == tag_t'(t)) begin
-        slot_d[t].tx_pending = 1'b1;
-        slot_d[t].retry = 1'b1;
-        slot_d[t].returned = 1'b0;
-      end
-
-      // final answer
-      if (rx_final && evt_tag == tag_t'(t)) begin
-        slot_d[t].tx_pending = 1'b0;
-        slot_d[t].step = fin_step;
-        slot_d[t].value = fin_value;
-        slot_d[t].cas_count = fin_cas;
-        slot_d[t].code = fin_code;
-        slot_d[t].has_data = fin_has_data;
-        slot_d[t].cont = fin_cont && quarantine;
-        end_pend_d[t] = 1'b1;
-        end_quar_d[t] = quarantine;
-        res_pend_d[t] = 1'b1;
-        res_tmo_d[t] = 1'b0;
-        if (quarantine) begin
-          slot_d[t].state = SlotQuar;
-        end else if (fin_cont) begin
-          slot_d[t].state = SlotNext;
-        end else begin
-          slot_d[t].state = SlotFree;
-        end
-        if (!fin_cont && slot_q[t].op != OpPoll) begin
-          cpl_pend_d[t] = 1'b1;
-        end
-      end
-
-      // last deadline without a final answer
-      if (dl_end && deadline_tag_i == tag_t'(t)) begin
-        slot_d[t].state = SlotQuar;
-        slot_d[t].tx_pending = 1'b0;
-        slot_d[t].cont = 1'b0;
-        slot_d[t].code = dl_was_sent ? CplTimeout : CplNotSent;
-        slot_d[t].has_data = 1'b0;
-        cpl_pend_d[t] = slot_q[t].op != OpPoll;
-        end_pend_d[t] = 1'b1;
-        end_quar_d[t] = 1'b1;
-        res_pend_d[t] = dl_was_sent && slot_q[t].step != StepBcast;
-        if (slot_q[t].step == StepBcast) begin
-          slot_d[t].code = (slot_q[t].acks >= slot_q[t].wanted) ? CplOk : CplPartial;
-          slot_d[t].has_data = 1'b1;
-          slot_d[t].value = word_t'(slot_q[t].acks);
-        end
-        res_tmo_d[t] = 1'b1;
-      end
-
-      // quarantine over
-      if (release_valid_i && release_tag_i == tag_t'(t) && slot_q[t].state == SlotQuar) begin
-        slot_d[t].state = slot_q[t].cont ? SlotNext : SlotFree;
-        slot_d[t].cont  = 1'b0;
-      end
-
-      // phase start, or the checks of allocation failing for a continuation
-      if (st_tag == tag_t'(t)) begin
-        if (start_go) begin
-          slot_d[t].state = SlotWait;
-          slot_d[t].tx_pending = 1'b1;
-          slot_d[t].sent = 1'b0;
-          slot_d[t].retry = 1'b0;
-          slot_d[t].returned = 1'b0;
-          slot_d[t].attempts = '0;
-          slot_d[t].step = st_step;
-          slot_d[t].node = st_node;
-          slot_d[t].acks = '0;
-          slot_d[t].seq = st_seq;
-          slot_d[t].phase_addr = st_addr;
-        end else if (start_refuse) begin
-          slot_d[t].state = SlotFree;
-          slot_d[t].code = st_code;
-          slot_d[t].has_data = 1'b0;
-          cpl_pend_d[t] = slot_q[t].op != OpPoll;
-        end
-      end
-
-      // acknowledgement with another code, the broadcast ends at once
-      if (ack_bad && evt_tag == tag_t'(t)) begin
-        slot_d[t].state = SlotQuar;
-        slot_d[t].tx_pending = 1'b0;
-        slot_d[t].code = CplPartial;
-        slot_d[t].has_data = 1'b1;
-        slot_d[t].value = word_t'(slot_q[t].acks);
-        cpl_pend_d[t] = 1'b1;
-        end_pend_d[t] = 1'b1;
-        end_quar_d[t] = 1'b1;
-      end
-
-      // acknowledgement counted, the last expected one ends the broadcast
-      if (ack_new && evt_tag == tag_t'(t)) begin
-        slot_d[t].acks = ack_count;
-        if (ack_done) begin
-          slot_d[t].state = SlotQuar;
-          slot_d[t].tx_pending = 1'b0;
-          slot_d[t].code = CplOk;
-          slot_d[t].has_data = 1'b1;
-          slot_d[t].value = word_t'(ack_count);
-          cpl_pend_d[t] = 1'b1;
-          end_pend_d[t] = 1'b1;
-          end_quar_d[t] = 1'b1;
-        end
-      end
-
-      // poll read abandoned at its timeout
-      if (abandon_hit[t]) begin
-        slot_d[t].tx_pending = 1'b0;
-        slot_d[t].cont = 1'b0;
-        case (slot_q[t].state)
-          SlotWait: begin
-            slot_d[t].state = SlotQuar;
-            end_pend_d[t]   = 1'b1;
-            end_quar_d[t]   = 1'b1;
-          end
-          SlotNext: slot_d[t].state = SlotFree;
-          default: begin
-            if (release_valid_i && release_tag_i == tag_t'(t)) begin
-              slot_d[t].state = SlotFree;
-            end
-          end
-        endcase
-      end
-
-      // continuation moving off a quarantined tag
-      if (migrate && move_pick[TagW-1:0] == tag_t'(t)) begin
-        slot_d[t].cont = 1'b0;
-      end
-      if (migrate && free_pick[TagW-1:0] == tag_t'(t)) begin
-        slot_d[t] = slot_q[move_pick[TagW-1:0]];
-        slot_d[t].state = SlotNext;
-        slot_d[t].cont = 1'b0;
-      end
-
-      // admission
-      if (admit_valid_i && admit_ready_o && free_pick[TagW-1:0] == tag_t'(t)) begin
-        slot_d[t] = '0;
-        slot_d[t].op = admit_req_i.op;
-        slot_d[t].host = admit_req_i.host;
-        slot_d[t].ring = admit_req_i.ring;
-        slot_d[t].node = admit_req_i.node;
-        slot_d[t].addr = admit_req_i.addr;
-        slot_d[t].data = admit_req_i.data;
-        slot_d[t].mask = admit_req_i.mask;
-        slot_d[t].ticket = admit_req_i.ticket;
-        slot_d[t].code = admit_code_i;
-        slot_d[t].poll = admit_poll_i;
-        slot_d[t].group = admit_req_i.node;
-        slot_d[t].wanted = admit_req_i.ack_expected;
-        case (admit_kind_i)
-          AdmitPhase: begin
-            slot_d[t].state = SlotNext;
-            slot_d[t].step  = admit_synced ? StepMain : StepSync;
-          end
-          AdmitHold: slot_d[t].state = SlotHold;
-          default: begin
-            slot_d[t].state = SlotFree;
-            cpl_pend_d[t]   = 1'b1;
-          end
-        endcase
-      end
-
-      // reserve granted
-      if (hold_done_valid_i && hold_done_tag_i == tag_t'(t)) begin
-        slot_d[t].state = SlotFree;
-        slot_d[t].code = CplOk;
-        slot_d[t].has_data = 1'b0;
-        cpl_pend_d[t] = 1'b1;
-      end
-
-      // notices taken
-      if (cpl_load && cpl_tag == tag_t'(t)) begin
-        cpl_pend_d[t] = 1'b0;
-      end
-      if (end_load && end_tag == tag_t'(t)) begin
-        end_pend_d[t] = 1'b0;
-      end
-      if (res_load && res_tag == tag_t'(t)) begin
-        res_pend_d[t] = 1'b0;
-      end
-    end
-  end
+  mpsn_engine_update u_update (
+      .slot_i             (slot_q),
+      .cpl_pend_i         (cpl_pend_q),
+      .end_pend_i         (end_pend_q),
+      .end_quar_i         (end_quar_q),
+      .res_pend_i         (res_pend_q),
+      .res_tmo_i          (res_tmo_q),
+      .slot_o             (slot_d),
+      .cpl_pend_o         (cpl_pend_d),
+      .end_pend_o         (end_pend_d),
+      .end_quar_o         (end_quar_d),
+      .res_pend_o         (res_pend_d),
+      .res_tmo_o          (res_tmo_d),
+      .take_valid_i       (take_valid_i),
+      .take_tag_i         (take_tag_i),
+      .final_hit_i        (final_hit),
+      .unserved_hit_i     (unserved_hit),
+      .ack_new_hit_i      (ack_new_hit),
+      .ack_bad_hit_i      (ack_bad_hit),
+      .ack_done_i         (ack_done),
+      .ack_count_i        (ack_count),
+      .fin_cont_i         (fin_cont),
+      .fin_step_i         (fin_step),
+      .fin_value_i        (fin_value),
+      .fin_cas_i          (fin_cas),
+      .fin_code_i         (fin_code),
+      .fin_has_data_i     (fin_has_data),
+      .dl_retransmit_hit_i(dl_retransmit_hit),
+      .dl_end_hit_i       (dl_end_hit),
+      .release_valid_i    (release_valid_i),
+      .release_tag_i      (release_tag_i),
+      .start_tag_i        (st_tag),
+      .start_go_i         (start_go),
+      .start_refuse_i     (start_refuse),
+      .start_step_i       (st_step),
+      .start_node_i       (st_node),
+      .start_seq_i        (st_seq),
+      .start_addr_i       (st_addr),
+      .start_code_i       (st_code),
+      .abandon_hit_i      (abandon_hit),
+      .migrate_i          (migrate),
+      .move_tag_i         (move_pick[TagW-1:0]),
+      .free_tag_i         (free_pick[TagW-1:0]),
+      .admit_i            (admit_valid_i && admit_ready_o),
+      .admit_kind_i       (admit_kind_i),
+      .admit_req_i        (admit_req_i),
+      .admit_code_i       (admit_code_i),
+      .admit_poll_i       (admit_poll_i),
+      .admit_synced_i     (admit_synced),
+      .hold_done_valid_i  (hold_done_valid_i),
+      .hold_done_tag_i    (hold_done_tag_i),
+      .cpl_load_i         (cpl_load),
+      .cpl_tag_i          (cpl_tag),
+      .end_load_i         (end_load),
+      .end_tag_i          (end_tag),
+      .res_load_i         (res_load),
+      .res_tag_i          (res_tag)
+  );
 
   // ===========================================================================
   // Pair state
@@ -640,7 +494,7 @@ module mpsn_engine_table
       .bcast_end_host_i(bend_host),
       .bcast_end_fail_i(bend_fail),
       .ack_valid_i(ack_new),
-      .ack_node_i(evt_i.hdr.node),
+      .ack_node_i(evt_node),
       .admit_host_i(admit_req_i.host),
       .admit_node_i(admit_req_i.node),
       .admit_hold_i     (poll_accept_i || (admit_valid_i && admit_ready_o &&
@@ -794,8 +648,7 @@ module mpsn_engine_table
   `MPSN_ASSERT(AllocOnlyWhenEnded, alloc_valid_o |-> !live_q[alloc_tag_o], clk_i, rst_ni)
   `MPSN_ASSERT(EndOnlyWhenLive, end_valid_o |-> live_q[end_tag_o], clk_i, rst_ni)
   `MPSN_ASSERT(QuarantineNeverMatched,
-               evt_valid_i && evt_slot.state == SlotQuar |-> !rx_final && !rx_unserved, clk_i,
-               rst_ni)
+               slot_q[evt_tag].state == SlotQuar |-> !rx_final && !rx_unserved, clk_i, rst_ni)
   `MPSN_ASSERT(BusyCoversPhase, start_go && st_slot.op != OpBroadcast |-> busy[st_host][st_node],
                clk_i, rst_ni)
   `MPSN_ASSERT(
