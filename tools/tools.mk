@@ -44,6 +44,33 @@ SIM_DUT    = --two-state-module {dut}
 SIM_FAIL   = ^(ERROR|FATAL):
 
 # =============================================================================
+# Coverage
+# =============================================================================
+
+# The coverage script fills in the fields in braces. Every variable starts
+# from a random value drawn from the test seed ({reset} is 2), or from zero
+# in a rerun ({reset} is 0). The C++ is compiled without optimization, which
+# builds the large testbenches several times faster.
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_BUILD    = $(VERILATOR) --binary --timing --assert --coverage-line \
+               --x-assign unique --x-initial unique --timescale 1ns/1ps \
+               -Wno-fatal -Wno-lint -Wno-style \
+               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+               --top-module {top} -f {filelist} -Mdir {obj} -o sim -j {threads}
+COV_RUN      = {binary} +verilator+seed+{seed} +verilator+rand+reset+{reset} \
+               +verilator+coverage+file+{data} {plusargs}
+COV_MERGE    = $(VERILATOR_COVERAGE) --write {merged} {inputs}
+COV_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {folder} --annotate-min 1 {merged}
+
+# =============================================================================
+# Formal
+# =============================================================================
+
+# Each proof task is a SymbiYosys file of dv/formal, run in its own folder
+SBY        ?= sby
+FORMAL_RUN  = $(SBY) -f -d {folder} {config}
+
+# =============================================================================
 # Synthesis
 # =============================================================================
 
@@ -69,4 +96,52 @@ synth_opts     = -top $(1) -filelist $(2) -sdc $(3) -out $(4) -define "$(5)" -re
 # Commands that the machine image must provide
 # =============================================================================
 
-TOOL_COMMANDS = $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY)
+TOOL_COMMANDS = $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN) $(POPPY) $(SBY)
+
+# =============================================================================
+# Layout sign-off
+# =============================================================================
+
+# The layout runs the stock flow of OpenROAD-flow-scripts with laypnr in
+# place of openroad, from the netlist of PNR_SYNTH. The -o options keep the
+# flow from synthesizing again, since the netlist and SDC are copied to the
+# names of its synthesis step.
+LAYPNR    ?= laypnr
+LAYPNR_EXE = $(shell command -v $(LAYPNR))
+EQCHECK   ?= eqcheck
+PNR_CORES ?= 4
+
+# Arguments: top, file list, SDC, output folder, reset ports
+PNR_SYNTH      = $(GATESYN)
+pnr_synth_opts = --top $(1) -f $(2) -D MPSN_ASAP7_MACROS $(addprefix --lib ,$(SYNTH_LIBS)) \
+                 $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --sdc $(3) --same-polarity \
+                 $(addprefix --reset ,$(5)) --stages $(4)/stages --threads $(PNR_CORES) -o $(4)/$(1).v
+
+# Arguments: design config, top, flow folder, netlist, SDC
+PNR_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
+pnr_flow_opts = DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) WORK_HOME=$(3) SYNTH_NETLIST_FILES=$(4) \
+                OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
+                -o $(3)/results/asap7/$(2)/base/1_2_yosys.v -o $(3)/results/asap7/$(2)/base/1_2_yosys.sdc
+pnr_flow_results = $(1)/results/asap7/$(2)/base
+
+# Sign-off figures of a finished layout, by a script of syn/ in the flow's
+# environment. Arguments: design config, top, flow folder, script.
+pnr_signoff_opts = DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) WORK_HOME=$(3) \
+                   OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
+                   run RUN_SCRIPT=$(4) RUN_LOG_NAME_STEM=signoff
+
+# Equivalence of a routed netlist and its RTL. Arguments: top, folder,
+# netlist, synthesis stages, clock ports, then the source options.
+PNR_EQUIV_WALL = 1800
+PNR_EQUIV      = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) tools/equivalence.sh
+pnr_equiv_opts = $(1) $(2) $(3) $(4) "$(5)" "$(SYNTH_LIBS)" $(PNR_EQUIV_WALL) $(6)
+
+# Gate-level simulation from unknown state: four states, no timing checks,
+# and the cell models of the asap7 platform.
+ASAP7_CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_SIM            = $(POPPY) sim -nospecify --timescale 1ns/1ps
+gl_sim_opts       = -f $(1) $(2) $(addprefix -v ,$(wildcard $(ASAP7_CELL_MODELS)/*_RVT_*.v) \
+                    $(ASAP7_CELL_MODELS)/empty.v) --top $(3) --seed $(4)
+GL_FAIL           = ^(ERROR|FATAL):
+
+TOOL_COMMANDS += $(LAYPNR) $(EQCHECK)
