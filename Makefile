@@ -36,6 +36,10 @@ $(call build, common_ram_1p_wide,   $(COMMON) $(MODELS), mpsn_ram_1p,        Dep
 $(call build, common_ram_1p_narrow, $(COMMON) $(MODELS), mpsn_ram_1p,        Depth=512 Width=40,  MPSN_ASAP7_MACROS)
 $(call build, common_ram_1r1w_bank, $(COMMON) $(MODELS), mpsn_ram_1r1w,      Depth=512 Width=80,  MPSN_ASAP7_MACROS)
 $(call build, mpsn_node,            rtl/mpsn_node.f,     mpsn_node)
+$(call build, mpsn_ctrl,            rtl/mpsn_ctrl.f,     mpsn_ctrl)
+$(call build, mpsn_ctrl_notap,      rtl/mpsn_ctrl.f,     mpsn_ctrl,          TapEnable=0)
+$(call build, mpsn_ctrl_noseq,      rtl/mpsn_ctrl.f,     mpsn_ctrl,          SeqEnable=0)
+$(call build, mpsn_ctrl_nobcast,    rtl/mpsn_ctrl.f,     mpsn_ctrl,          BcastEnable=0)
 
 # Black boxes of the elaboration check, with the macros only where used
 CLOCK_GATE := mpsn_clock_gate
@@ -144,3 +148,99 @@ check-tools:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# =============================================================================
+# Layout sign-off
+# =============================================================================
+
+# The node is laid out whole. The controller is past the size that is laid
+# out in one run, so its units are laid out one by one from one config and
+# one SDC: a ring controller (the four are alike), then the host side.
+PNR_DIR    = $(abspath $(BUILD_DIR))/pnr
+PNR_CONFIG = $(abspath syn/config.mk)
+PNR_UNITS := mpsn_node mpsn_ring_ctrl mpsn_seq mpsn_csr mpsn_tap mpsn_apb_slave \
+             mpsn_host_router mpsn_timebase
+
+PNR_LIST_mpsn_node   := rtl/mpsn_node.f
+PNR_SDC_mpsn_node    := syn/mpsn_node.sdc
+PNR_RESETS_mpsn_node := rst_ni inst_rst_ni
+PNR_CLOCKS_mpsn_node := clk_i inst_clk_i
+PNR_RESETS_mpsn_tap  := rst_ni trst_ni
+PNR_CLOCKS_mpsn_tap  := clk_i tck_i
+
+# Controller units take the controller's file list, the unit SDC and one clock
+pnr_list    = $(or $(PNR_LIST_$(1)),rtl/mpsn_ctrl.f)
+pnr_sdc     = $(or $(PNR_SDC_$(1)),syn/mpsn_ctrl_unit.sdc)
+pnr_resets  = $(or $(PNR_RESETS_$(1)),rst_ni)
+pnr_clocks  = $(or $(PNR_CLOCKS_$(1)),clk_i)
+pnr_flow    = $(PNR_DIR)/$(1)/flow
+pnr_results = $(call pnr_flow_results,$(call pnr_flow,$(1)),$(1))
+pnr_reports = $(call pnr_flow,$(1))/reports/asap7/$(1)/base
+
+PNR_SYNTH_TARGETS  := $(addprefix pnr-synth-,$(PNR_UNITS))
+PNR_LAYOUT_TARGETS := $(addprefix pnr-layout-,$(PNR_UNITS))
+PNR_EQUIV_TARGETS  := $(addprefix pnr-equiv-,$(PNR_UNITS))
+PNR_UNIT_TARGETS   := $(addprefix pnr-unit-,$(PNR_UNITS))
+.PHONY: pnr pnr-gl-mpsn_node pnr-gl-routed-mpsn_node \
+        $(PNR_SYNTH_TARGETS) $(PNR_LAYOUT_TARGETS) $(PNR_EQUIV_TARGETS) $(PNR_UNIT_TARGETS)
+
+# Every unit, the equivalence of each routed netlist and the netlist tests.
+# Run with -k to see every result when one fails.
+pnr: $(PNR_UNIT_TARGETS) pnr-gl-mpsn_node pnr-gl-routed-mpsn_node
+	@for unit in $(PNR_UNITS); do \
+	  echo "== $$unit"; \
+	  cat $(call pnr_reports,$$unit)/signoff.rpt; \
+	done
+
+$(PNR_UNIT_TARGETS): pnr-unit-%: pnr-layout-%
+	$(MAKE) --no-print-directory pnr-equiv-$*
+
+$(PNR_SYNTH_TARGETS): pnr-synth-%:
+	@if [[ -z "$${FLOW_HOME:-}" ]]; then \
+	  echo "pnr: FLOW_HOME must name the OpenROAD-flow-scripts flow folder"; \
+	  exit 1; \
+	fi
+	rm -rf $(PNR_DIR)/$*/synth
+	mkdir -p $(PNR_DIR)/$*/synth
+	$(PNR_SYNTH) $(call pnr_synth_opts,$*,$(call pnr_list,$*),$(call pnr_sdc,$*),$(PNR_DIR)/$*/synth,$(call pnr_resets,$*)) \
+	  2>&1 | tee $(PNR_DIR)/$*/synth/synth.log
+
+# The layout starts anew each time, and fails unless the sign-off script
+# finds every figure met
+$(PNR_LAYOUT_TARGETS): pnr-layout-%: pnr-synth-%
+	@if [[ -z "$(LAYPNR_EXE)" ]]; then echo "pnr: the router is not installed"; exit 1; fi
+	rm -rf $(call pnr_flow,$*)
+	mkdir -p $(call pnr_results,$*)
+	cp $(PNR_DIR)/$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
+	cp $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc
+	$(PNR_FLOW) $(call pnr_flow_opts,$(PNR_CONFIG),$*,$(call pnr_flow,$*),$(PNR_DIR)/$*/synth/$*.v) finish \
+	  > $(call pnr_flow,$*)/flow.log 2>&1 || { tail -20 $(call pnr_flow,$*)/flow.log; exit 1; }
+	$(PNR_FLOW) $(call pnr_signoff_opts,$(PNR_CONFIG),$*,$(call pnr_flow,$*),$(abspath syn/signoff.tcl)) \
+	  > $(call pnr_flow,$*)/signoff.log 2>&1 || { tail -20 $(call pnr_flow,$*)/signoff.log; exit 1; }
+	cat $(call pnr_reports,$*)/signoff.rpt
+	@grep -Eq '^result +pass$$' $(call pnr_reports,$*)/signoff.rpt || { echo "pnr $*: sign-off failed"; exit 1; }
+
+$(PNR_EQUIV_TARGETS): pnr-equiv-%:
+	$(PNR_EQUIV) $(call pnr_equiv_opts,$*,$(PNR_DIR)/$*/equiv,$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/synth/stages,$(call pnr_clocks,$*),-f $(call pnr_list,$*) -D MPSN_ASAP7_MACROS)
+
+# The node test of dv/unit/node_gl on the synthesized and on the routed
+# netlist, from unknown state
+define gl_run
+	mkdir -p $(PNR_DIR)/mpsn_node/$(2)
+	$(GL_SIM) $(call gl_sim_opts,dv/unit/node_gl/files.f,$(1),mpsn_node_gl_tb,1) \
+	  > $(PNR_DIR)/mpsn_node/$(2)/sim.log 2>&1 || { tail -20 $(PNR_DIR)/mpsn_node/$(2)/sim.log; exit 1; }
+	@if grep -Eq '$(GL_FAIL)' $(PNR_DIR)/mpsn_node/$(2)/sim.log || \
+	    ! grep -q '^TEST PASSED' $(PNR_DIR)/mpsn_node/$(2)/sim.log; then \
+	  tail -20 $(PNR_DIR)/mpsn_node/$(2)/sim.log; \
+	  echo "$(2): node netlist test failed"; \
+	  exit 1; \
+	fi
+	@echo "$(2): node netlist test passed"
+endef
+
+pnr-gl-mpsn_node: pnr-synth-mpsn_node
+	$(call gl_run,$(PNR_DIR)/mpsn_node/synth/mpsn_node.v,gl)
+
+pnr-gl-routed-mpsn_node:
+	@test -f $(call pnr_results,mpsn_node)/6_final.v || { echo "pnr: run make pnr-layout-mpsn_node first"; exit 1; }
+	$(call gl_run,$(call pnr_results,mpsn_node)/6_final.v,gl_routed)

@@ -1,0 +1,468 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : Line and branch coverage of the RTL over the CI tests
+# =============================================================================
+"""Builds every CI testbench with coverage, runs its tests, merges the data
+and reports line and branch coverage of the RTL per unit and in total."""
+
+import argparse
+import collections
+import concurrent.futures
+import fnmatch
+import glob
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from run_tests import FAIL_LINE, PASS_LINE, read_list  # noqa: E402
+
+RTL_LISTS = ("rtl/mpsn_ctrl.f", "rtl/mpsn_node.f")
+TYPES = ("line", "branch")
+
+
+# =============================================================================
+# Builds and runs
+# =============================================================================
+
+def run_logged(command, log_path, timeout, cwd=None):
+    """Returns the exit code, or None after a time-out."""
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(" ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True, cwd=cwd)
+        except OSError as error:
+            log.write(f"{error}\n")
+            return -1
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def build(key, args):
+    """Builds one testbench. Returns (key, failure or None, seconds)."""
+    top, filelist = key
+    folder = os.path.join(args.out, "obj", top + "__" + os.path.basename(filelist).replace(".", "_"))
+    os.makedirs(folder, exist_ok=True)
+    log_path = folder + ".build.log"
+    start = time.monotonic()
+    if not os.path.isfile(filelist):
+        with open(log_path, "w", encoding="utf-8") as log:
+            log.write(f"file list {filelist} is missing\n")
+        return key, "file list missing", 0.0
+    command = shlex.split(args.build.format(top=top, filelist=filelist, obj=folder,
+                                            threads=args.build_threads))
+    code = run_logged(command, log_path, args.build_timeout)
+    seconds = time.monotonic() - start
+    if code is None:
+        return key, f"build time-out after {args.build_timeout} s (log {log_path})", seconds
+    if code != 0 or not os.path.isfile(os.path.join(folder, "sim")):
+        return key, f"build failed with exit code {code} (log {log_path})", seconds
+    return key, None, seconds
+
+
+def binary_of(test, args):
+    folder = os.path.join(args.out, "obj",
+                          test.top + "__" + os.path.basename(test.filelist).replace(".", "_"))
+    return os.path.join(folder, "sim")
+
+
+# Register start states of the runs, as the run command's {reset} value
+RANDOM_START = 2
+ZERO_START = 0
+
+
+def data_of(test, args, reset):
+    suffix = "" if reset == RANDOM_START else ".zero"
+    return os.path.join(args.out, "data", test.name + suffix + ".dat")
+
+
+def run(test, args, reset=RANDOM_START):
+    """Runs one test. Returns (test, failure or None, seconds)."""
+    data = data_of(test, args, reset)
+    suffix = "" if reset == RANDOM_START else ".zero"
+    log_path = os.path.join(args.out, "logs", test.name + suffix + ".log")
+    if os.path.exists(data):
+        os.remove(data)
+    command = shlex.split(args.run.format(binary=binary_of(test, args), seed=test.seed,
+                                          reset=reset, data=data,
+                                          plusargs=" ".join(test.plusargs)))
+    start = time.monotonic()
+    code = run_logged(command, log_path, args.timeout)
+    seconds = time.monotonic() - start
+    if code is None:
+        return test, f"time-out after {args.timeout} s", seconds
+
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        lines = [line.strip() for line in log.read().splitlines()[1:]]
+    reasons = []
+    if code != 0:
+        reasons.append(f"exit code {code}")
+    errors = [line for line in lines if re.search(args.fail_pattern, line)]
+    if errors:
+        reasons.append(f"{len(errors)} error lines, first: {errors[0]}")
+    if FAIL_LINE in lines:
+        reasons.append(FAIL_LINE)
+    elif PASS_LINE not in lines:
+        reasons.append(f"no {PASS_LINE} line")
+    if not os.path.isfile(data):
+        reasons.append("no coverage data written")
+    return test, "; ".join(reasons) or None, seconds
+
+
+# =============================================================================
+# Coverage data
+# =============================================================================
+
+def read_points(path):
+    """Yields (fields, count) for every point of a coverage data file."""
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = pattern.match(line)
+            if not match:
+                sys.exit(f"{path}:{number}: line not understood: {line[:80]}")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                name, _, value = item.partition("\x02")
+                fields[name] = value
+            yield fields, int(match.group(2))
+
+
+def rtl_files():
+    """Source files of the shipped builds, from their file lists."""
+    files = []
+
+    def walk(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                word = line.split("//", 1)[0].strip()
+                if not word or word.startswith("+"):
+                    continue
+                if word.startswith("-f "):
+                    walk(word[3:].strip())
+                elif word.endswith(".sv") and word not in files:
+                    files.append(word)
+
+    for path in RTL_LISTS:
+        if not os.path.isfile(path):
+            sys.exit(f"file list {path} is missing")
+        walk(path)
+    return files
+
+
+def read_exclusions(path):
+    """Rows of (file pattern, source line or 0, source text or *, reason,
+    row number)."""
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
+            if len(parts) != 3 or not all(parts):
+                sys.exit(f"{path}:{number}: expected 'file[:line] | source text | reason'")
+            where, colon, at = parts[0].partition(":")
+            if colon and not at.isdigit():
+                sys.exit(f"{path}:{number}: line number '{at}' is not a number")
+            rows.append((where, int(at) if colon else 0, parts[1], parts[2], number))
+    return rows
+
+
+def excluded_by(exclusions, path, line, text):
+    for rule in exclusions:
+        where, at, pattern = rule[:3]
+        if not fnmatch.fnmatch(path, where) or (at and at != line):
+            continue
+        if pattern == "*" or pattern in text:
+            return rule
+    return None
+
+
+def source_line(path, number, cache={}):
+    if path not in cache:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            cache[path] = handle.read().splitlines()
+    lines = cache[path]
+    return lines[number - 1] if 0 < number <= len(lines) else ""
+
+
+def lines_of(span, first):
+    """Source lines of a span such as 109-111,116."""
+    lines = []
+    for part in filter(None, span.split(",")):
+        low, _, high = part.partition("-")
+        if not low.isdigit() or (high and not high.isdigit()):
+            sys.exit(f"coverage span not understood: {span}")
+        lines.extend(range(int(low), int(high or low) + 1))
+    return lines or [first]
+
+
+def summarize(merged, exclusions, files):
+    """Folds the points of every instance onto their source location. A point
+    counts as hit where any instance of any build hit it."""
+    hits = {}
+    for fields, count in read_points(merged):
+        path = fields.get("f", "")
+        kind = fields.get("t", "")
+        if not path.startswith("rtl/") or kind not in TYPES:
+            continue
+        if kind == "line":
+            # A line point stands for a block, and its span names the lines
+            for line in lines_of(fields.get("S", ""), int(fields.get("l", "0"))):
+                key = (path, line, "", kind, "")
+                hits[key] = max(hits.get(key, 0), count)
+        else:
+            key = (path, int(fields.get("l", "0")), fields.get("n", ""), kind,
+                   fields.get("o", ""))
+            hits[key] = max(hits.get(key, 0), count)
+
+    used = collections.Counter()
+    table = {path: {kind: [0, 0] for kind in TYPES} | {"excluded": 0} for path in files}
+    missed = []
+    for (path, line, _column, kind, _what), count in sorted(hits.items()):
+        row = table.setdefault(path, {kind: [0, 0] for kind in TYPES} | {"excluded": 0})
+        text = source_line(path, line)
+        rule = excluded_by(exclusions, path, line, text)
+        if rule:
+            used[rule[4]] += 1
+            row["excluded"] += 1
+            continue
+        row[kind][1] += 1
+        if count:
+            row[kind][0] += 1
+        else:
+            missed.append(f"{path}:{line}: {kind}: {text.strip()}")
+    stale = [rule for rule in exclusions if not used[rule[4]]]
+    return table, missed, stale, used
+
+
+def percent(pair):
+    return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", help="tests to run (all CI tests if none)")
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--build", required=True,
+                        help="build command with {top}, {filelist}, {obj} and {threads}")
+    parser.add_argument("--run", required=True,
+                        help="run command with {binary}, {seed}, {reset}, {data} and {plusargs}")
+    parser.add_argument("--merge", required=True, help="merge command with {merged} and {inputs}")
+    parser.add_argument("--annotate", default="", help="annotate command with {folder} and {merged}")
+    parser.add_argument("--fail-pattern", default=r"^(%Error|%Fatal|ERROR:|FATAL:)")
+    parser.add_argument("--target", type=float, required=True, help="percent of lines and branches")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--build-threads", type=int, default=2)
+    parser.add_argument("--timeout", type=float, default=600.0)
+    parser.add_argument("--build-timeout", type=float, default=900.0)
+    args = parser.parse_args()
+
+    start = time.monotonic()
+    tests = read_list(args.list)
+    if args.names:
+        unknown = set(args.names) - {test.name for test in tests}
+        if unknown:
+            sys.exit(f"not in {args.list}: {' '.join(sorted(unknown))}")
+        tests = [test for test in tests if test.name in args.names]
+    else:
+        tests = [test for test in tests if test.group == "ci" and not test.known]
+    skipped = [] if args.names else [t for t in read_list(args.list) if t.group == "ci" and t.known]
+    if not tests:
+        print("coverage: no tests selected")
+        return 1
+    for folder in ("obj", "data", "logs"):
+        os.makedirs(os.path.join(args.out, folder), exist_ok=True)
+
+    # Builds, then runs
+    failures = []
+    keys = sorted({(test.top, test.filelist) for test in tests})
+    built = set()
+    workers = max(1, args.jobs // max(1, args.build_threads))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for key, reason, seconds in pool.map(lambda key: build(key, args), keys):
+            if reason:
+                failures.append(f"build {key[0]} ({key[1]}): {reason}")
+                print(f"FAIL   build {key[0]} ({key[1]}): {reason}")
+            else:
+                built.add(key)
+                print(f"BUILT  {key[0]} ({key[1]}, {seconds:.0f} s)")
+            sys.stdout.flush()
+
+    runnable = [test for test in tests if (test.top, test.filelist) in built]
+    for test in tests:
+        if test not in runnable:
+            failures.append(f"{test.name}: not run, its build failed")
+    passed = []
+    failed = []
+    seconds_of = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, reason, seconds in pool.map(lambda test: run(test, args), runnable):
+            seconds_of[test.name] = seconds
+            if reason:
+                failed.append(test)
+                failures.append(f"{test.name}: {reason}")
+                print(f"FAIL   {test.name}: {reason} "
+                      f"(log {os.path.join(args.out, 'logs', test.name + '.log')})")
+            else:
+                passed.append(test)
+                print(f"PASS   {test.name} ({seconds:.1f} s)")
+            sys.stdout.flush()
+
+    # A test that fails from a random start is run once more from an all-zero
+    # start. Its figures are shown apart and never count toward the target.
+    rerun = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, reason, seconds in pool.map(lambda test: run(test, args, ZERO_START), failed):
+            if reason:
+                print(f"FAIL   {test.name} from a zero start: {reason}")
+            else:
+                rerun.append(test)
+                print(f"PASS   {test.name} from a zero start ({seconds:.1f} s)")
+            sys.stdout.flush()
+
+    # Merge and fold
+    files = rtl_files()
+    exclusions = read_exclusions(args.exclusions)
+    data_files = [data_of(test, args, RANDOM_START) for test in passed]
+    if not data_files:
+        print("coverage: no coverage data, so no figures")
+        return 1
+    merged = merge(args, "merged", data_files)
+    if not merged:
+        return 1
+    if args.annotate:
+        command = shlex.split(args.annotate.format(folder=os.path.join(args.out, "annotated"),
+                                                   merged=merged))
+        run_logged(command, os.path.join(args.out, "annotate.log"), 600)
+    table, missed, stale, _ = summarize(merged, exclusions, files)
+
+    # Every module of the shipped builds must be read by a build whose test
+    # passed. One without points there is structural (instances only).
+    read = files_read(args, passed)
+    structural = []
+    for path in files:
+        row = table[path]
+        if row["line"][1] + row["branch"][1] + row["excluded"] == 0:
+            with open(path, encoding="utf-8") as handle:
+                if not re.search(r"^\s*module\b", handle.read(), re.MULTILINE):
+                    continue
+            if path in read:
+                structural.append(path)
+            else:
+                failures.append(f"{path}: no test that passed builds it")
+
+    rows, total = format_table(table)
+    verdicts = []
+    for kind in TYPES:
+        figure = percent(total[kind])
+        if figure < args.target:
+            verdicts.append(f"MISS   {kind} coverage {figure:.1f}% is below the target of "
+                            f"{args.target:.0f}%")
+        else:
+            verdicts.append(f"MET    {kind} coverage {figure:.1f}% meets the target of "
+                            f"{args.target:.0f}%")
+    for rule in stale:
+        failures.append(f"{args.exclusions}:{rule[4]}: exclusion matches no point")
+
+    report = ["Tests passed from a random start: " + " ".join(t.name for t in passed),
+              "Tests failed from a random start: " + (" ".join(t.name for t in failed) or "none"),
+              "CI tests not run (known issues): " +
+              (" ".join(test.name for test in skipped) or "none"),
+              "Modules without points (instances only): " + (" ".join(structural) or "none"),
+              "", "Figures from the tests that passed from a random start:", "", *rows, "",
+              *verdicts]
+
+    if rerun:
+        extra = merge(args, "merged_zero", data_files +
+                      [data_of(test, args, ZERO_START) for test in rerun])
+        if extra:
+            extra_table, _, _, _ = summarize(extra, exclusions, files)
+            extra_rows, _ = format_table(extra_table)
+            report += ["", "Figures with the reruns from a zero start of " +
+                       " ".join(test.name for test in rerun) + ", outside the target:", "",
+                       *extra_rows]
+    if failures:
+        report += ["", "Failures:", *failures]
+    report_text = "\n".join(report) + "\n"
+    with open(os.path.join(args.out, "coverage.txt"), "w", encoding="utf-8") as handle:
+        handle.write(report_text)
+    with open(os.path.join(args.out, "missed.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(missed) + "\n")
+    print()
+    print(report_text, end="")
+    print(f"coverage: {len(missed)} points missed, listed in "
+          f"{os.path.join(args.out, 'missed.txt')}; {time.monotonic() - start:.0f} s")
+    if failures or any(verdict.startswith("MISS") for verdict in verdicts):
+        return 1
+    return 0
+
+
+def files_read(args, tests):
+    """Sources read by the builds of the given tests, from the dependency
+    files that the builds leave."""
+    read = set()
+    for test in tests:
+        folder = os.path.dirname(binary_of(test, args))
+        for path in glob.glob(os.path.join(folder, "*__ver.d")):
+            with open(path, encoding="utf-8") as handle:
+                read.update(word for word in handle.read().split() if word.startswith("rtl/"))
+    return read
+
+
+def merge(args, name, data_files):
+    """Merges coverage data files. Returns the merged file, or None."""
+    merged = os.path.join(args.out, name + ".dat")
+    log_path = os.path.join(args.out, name + ".log")
+    command = shlex.split(args.merge.format(merged=merged, inputs=" ".join(sorted(data_files))))
+    if os.path.exists(merged):
+        os.remove(merged)
+    if run_logged(command, log_path, 600) != 0 or not os.path.isfile(merged):
+        print(f"coverage: merge failed (log {log_path})")
+        return None
+    return merged
+
+
+def format_table(table):
+    """Rows of the per-unit table and the totals."""
+    total = {kind: [sum(row[kind][i] for row in table.values()) for i in (0, 1)]
+             for kind in TYPES}
+    width = max(len(path) for path in table)
+    rule = f"{'-' * width}  {'-' * 18}  {'-' * 18}  {'-' * 4}"
+    rows = [f"{'Unit':<{width}}  {'Lines':>18}  {'Branches':>18}  {'Excl':>4}", rule]
+
+    def cells(pair):
+        return f"{pair[0]:>6} /{pair[1]:>6} {percent(pair):5.1f}%"
+
+    for path in sorted(table):
+        row = table[path]
+        if row["line"][1] + row["branch"][1] + row["excluded"] == 0:
+            continue
+        rows.append(f"{path:<{width}}  {cells(row['line'])}  {cells(row['branch'])}  "
+                    f"{row['excluded']:>4}")
+    rows += [rule, f"{'Total':<{width}}  {cells(total['line'])}  {cells(total['branch'])}  "
+             f"{sum(row['excluded'] for row in table.values()):>4}"]
+    return rows, total
+
+
+if __name__ == "__main__":
+    sys.exit(main())
