@@ -1467,6 +1467,10 @@ module mpsn_apb_tb;
     cpl_data_mode = -1;
     force_cycle   = -1;
     force_ring    = 0;
+    // A high start then a fall gives the asynchronous resets an edge to act
+    // on, whatever value the random start gave the flops
+    rst_n         = 1'b1;
+    #1;
     rst_n         = 1'b0;
     model_reset();
     repeat (3) @(negedge clk);

@@ -2136,6 +2136,11 @@ module mpsn_node_tb;
     cycle           = 0;
     watchdog        = 200000;
     running         = 1'b0;
+    // A high start then a fall gives the asynchronous resets an edge to act
+    // on, whatever value the random start gave the flops
+    rst_n           = 1'b1;
+    inst_rst_n      = 1'b1;
+    #1;
     rst_n           = 1'b0;
     inst_rst_n      = 1'b0;
     ring_in         = '0;

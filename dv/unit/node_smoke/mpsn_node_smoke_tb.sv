@@ -472,6 +472,11 @@ module mpsn_node_smoke_tb;
 
     failures   = 0;
     previous   = -1;
+    // A high start then a fall gives the asynchronous resets an edge to act
+    // on, whatever value the random start gave the flops
+    rst_n      = 1'b1;
+    inst_rst_n = 1'b1;
+    #1;
     rst_n      = 1'b0;
     inst_rst_n = 1'b0;
 
