@@ -2,15 +2,16 @@
 # config.mk : OpenROAD-flow-scripts settings for the asap7 platform
 # =============================================================================
 
-# DESIGN_NAME (mpsn_ctrl or mpsn_node) and SYNTH_NETLIST_FILES, the netlist
-# of make synth, are given on the command line.
+# DESIGN_NAME (a block, or a unit of the controller) and SYNTH_NETLIST_FILES,
+# its netlist, are given on the command line. The units share one SDC.
 DESIGN_NAME     ?= mpsn_node
 SYN_DIR         := $(dir $(DESIGN_CONFIG))
+OWN_SDC_DESIGNS := mpsn_ctrl mpsn_node
 
 export PLATFORM        = asap7
 export DESIGN_NAME
 export DESIGN_NICKNAME = $(DESIGN_NAME)
-export SDC_FILE        = $(SYN_DIR)$(DESIGN_NAME).sdc
+export SDC_FILE        = $(SYN_DIR)$(if $(filter $(OWN_SDC_DESIGNS),$(DESIGN_NAME)),$(DESIGN_NAME),mpsn_ctrl_unit).sdc
 
 # =============================================================================
 # Corners
@@ -25,9 +26,10 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Memory macros
 # =============================================================================
 
-# The sequencer list and completion queue sit in the controller. The macro
-# models carry one corner, which serves both.
-ifeq ($(DESIGN_NAME),mpsn_ctrl)
+# The sequencer list and completion queue, and the completion buffer of the
+# APB slave, sit in the controller. The macro models carry one corner, which
+# serves both.
+ifneq ($(DESIGN_NAME),mpsn_node)
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
                           $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
                           $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -44,3 +46,15 @@ endif
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# The sequencer unit places its macros by script, on a die with room for
+# four list RAMs along the side edges
+ifeq ($(DESIGN_NAME),mpsn_seq)
+export CORE_UTILIZATION    = 25
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)mpsn_seq_macros.tcl
+endif
+
+# The host router is a crossbar of wide ports, so its 2,501 pins set the die
+ifeq ($(DESIGN_NAME),mpsn_host_router)
+export CORE_UTILIZATION = 5
+endif

@@ -43,11 +43,14 @@ set_output_delay -clock tck -min -500 [get_ports {tdo_o tdo_en_o}]
 # Resets
 # =============================================================================
 
-# False paths: each reset port is asynchronous to its clock and reaches flops
-# only through a reset synchronizer, whose last stage times the release. The
-# delays are given all the same, so that every port has both.
+# False path: rst_ni is asynchronous to clk_i and reaches flops only through
+# the core reset synchronizer, whose last stage times the release. Its delays
+# are given all the same, so that every port has both.
 set_input_delay -clock clk -max 889 [get_ports rst_ni]
 set_input_delay -clock clk -min 50  [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni]
+
+# trst_ni reaches the TAP controller without a synchronizer, so it is left
+# timed to tck_i for recovery and removal.
 set_input_delay -clock tck -max 4000 [get_ports trst_ni]
 set_input_delay -clock tck -min 500  [get_ports trst_ni]
-set_false_path -from [get_ports {rst_ni trst_ni}]

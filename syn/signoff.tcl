@@ -1,0 +1,139 @@
+# =============================================================================
+# signoff.tcl : Corner slacks, routing and DRC of a finished layout
+# =============================================================================
+
+# Runs in the flow's environment after the finish step, and writes one
+# "key value" line a figure to signoff.rpt. The last line is the result,
+# which is "pass" only when every figure below was read and met.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  puts "signoff: $spef is missing"
+  exit 1
+}
+read_spef $spef
+
+set report_path $::env(REPORTS_DIR)/signoff.rpt
+set report [open $report_path w]
+set failures {}
+
+proc record {key value} {
+  global report
+  puts $report [format "%-24s %s" $key $value]
+  puts [format "signoff: %-24s %s" $key $value]
+}
+
+# =============================================================================
+# Cells and area
+# =============================================================================
+
+set block [ord::get_db_block]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + [$master getWidth] * [$master getHeight]}]
+}
+set dbu [$block getDbUnitsPerMicron]
+record cells $cells
+record area_um2 [format "%.1f" [expr {$area / ($dbu * $dbu)}]]
+
+# =============================================================================
+# Slack per corner
+# =============================================================================
+
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  record "setup_ps_$corner" [format "%.1f" $setup]
+  record "hold_ps_$corner" [format "%.1f" $hold]
+  if {$setup < 0} {
+    lappend failures "setup at $corner"
+  }
+  if {$hold < 0} {
+    lappend failures "hold at $corner"
+  }
+}
+
+# Worst ends of each corner, with the cells on the data path as levels
+set paths [open $::env(REPORTS_DIR)/signoff_paths.rpt w]
+puts $paths [format "%-6s %-5s %9s %6s  %s" corner check slack_ps levels "start -> end"]
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    foreach path_end [find_timing_paths -path_delay $check -corner $corner \
+                        -group_path_count 10 -sort_by_slack] {
+      set start [get_full_name [$path_end startpoint]]
+      set end [get_full_name [$path_end endpoint]]
+      # The pins run from the end back to the start, then down the clock
+      set ends [list [get_full_name [get_cells -quiet -of_objects [$path_end startpoint]]] \
+                  [get_full_name [get_cells -quiet -of_objects [$path_end endpoint]]]]
+      set cells {}
+      foreach pin [[$path_end path] pins] {
+        if {[get_full_name $pin] eq $start} {
+          break
+        }
+        set cell [get_full_name [get_cells -quiet -of_objects $pin]]
+        if {$cell ne "" && $cell ni $ends} {
+          lappend cells $cell
+        }
+      }
+      set levels [llength [lsort -unique $cells]]
+      puts $paths [format "%-6s %-5s %9.1f %6d  %s -> %s" $corner $check \
+                     [expr {[$path_end slack] * 1e12}] $levels $start $end]
+    }
+  }
+}
+close $paths
+
+# =============================================================================
+# Routing
+# =============================================================================
+
+# A signal net with two or more pins and no wire is unrouted
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+record unrouted_nets $unrouted
+if {$unrouted > 0} {
+  lappend failures "unrouted nets"
+}
+
+# The router writes one "violation type" line a marker, and an empty file
+set drc_path $::env(REPORTS_DIR)/5_route_drc.rpt
+if {![file exists $drc_path]} {
+  lappend failures "no router DRC report"
+  record drc_violations missing
+} else {
+  set handle [open $drc_path]
+  set violations [regexp -all -line {violation type} [read $handle]]
+  close $handle
+  record drc_violations $violations
+  if {$violations > 0} {
+    lappend failures "router DRC"
+  }
+}
+
+# =============================================================================
+# Result
+# =============================================================================
+
+if {[llength $failures] == 0} {
+  record result pass
+} else {
+  record result "fail ([join $failures {, }])"
+}
+close $report
