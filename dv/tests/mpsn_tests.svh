@@ -260,7 +260,7 @@ task automatic test_directed();
   end
   env.drain();
   env.csr_expect(RegTicket, 32'(env.model.next_ticket), 32'hFF);
-  env.csr_expect(RegCplLevel, 32'h0, 32'h7F7F);
+  env.csr_expect(RegCplLevel, 32'h0, 32'hFFFF);
 
   // Read-modify-write on instrument and node-local registers
   for (int r = 0; r < NumRings; r++) begin
@@ -364,50 +364,140 @@ endtask
 // throughput: acknowledged writes per second on 64-node rings
 // =============================================================================
 
-task automatic test_throughput();
-  longint unsigned start_at;
-  longint unsigned window;
+// Every ring keeps one write until the controller accepts it. A refused write
+// is tried again at the next turn of its own ring, so a refusal delays a ring
+// but never costs it a write. One completion read follows every push attempt.
+// A turn is passed while the next APB ticket is still outstanding, as firmware
+// must do, because an old and a new request with one ticket on one ring cannot
+// be told apart. +TICKET_GUARD=0 pushes anyway.
+task automatic throughput_load(bit [3:0] rings, longint unsigned window,
+                               output real rates [NumRings]);
+  mpsn_txn         held     [NumRings];
   int unsigned     start_ok [NumRings];
+  int unsigned     refusals [NumRings];
+  int unsigned     start_transfers;
+  int unsigned     window_ok;
+  longint unsigned start_at;
+  longint unsigned span;
+  real             total;
   bit              got;
-  real             rate;
   int              ring;
-  if (!$value$plusargs("WINDOW=%d", window)) begin
-    window = 20000;
-  end
-  init_controller();
-  env.final_check = 1'b1;
-  ring = 0;
+  int unsigned     guard;
+  int unsigned     guarded;
 
-  // Writes round robin over the rings, completions popped in between
+  if (!$value$plusargs("TICKET_GUARD=%d", guard)) begin
+    guard = 1;
+  end
+  guarded = 0;
+  ring    = 0;
+  while (!rings[ring]) begin
+    ring++;
+  end
+  for (int r = 0; r < NumRings; r++) begin
+    held[r]     = null;
+    refusals[r] = 0;
+    rates[r]    = 0.0;
+  end
+
+  // Warm-up, then the measurement window
   for (int phase = 0; phase < 2; phase++) begin
     longint unsigned stop_at;
     if (phase == 1) begin
-      start_at = cycle;
+      start_at        = cycle;
+      start_transfers = env.apb.transfers;
       for (int r = 0; r < NumRings; r++) begin
         start_ok[r] = env.ok_writes[r];
       end
     end
     stop_at = cycle + ((phase == 0) ? 4000 : window);
     while (cycle < stop_at) begin
-      mpsn_txn t;
-      bit      ok;
-      t = env.make(OpWrite, ring, $urandom_range(0, ring_nodes[ring] - 1),
-                   16'(InstScratch) + 16'($urandom_range(0, 255)), unique_data());
-      env.try_window(t, ok);
-      ring = (ring + 1) % NumRings;
+      bit ok;
+      if (held[ring] == null) begin
+        held[ring] = env.make(OpWrite, ring, $urandom_range(0, ring_nodes[ring] - 1),
+                              16'(InstScratch) + 16'($urandom_range(0, 255)), unique_data());
+      end
+      if (guard != 0 && env.pending.exists(env.model.next_ticket)) begin
+        guarded++;
+      end else begin
+        env.try_window(held[ring], ok);
+        if (ok) begin
+          held[ring] = null;
+        end else if (phase == 1) begin
+          refusals[ring]++;
+        end
+      end
       env.pop_completion(got);
+      do begin
+        ring = (ring + 1) % NumRings;
+      end while (!rings[ring]);
     end
   end
+  span = cycle - start_at;
+
+  // Figures of the window
+  window_ok = 0;
+  total     = 0.0;
   for (int r = 0; r < NumRings; r++) begin
-    rate = real'(env.ok_writes[r] - start_ok[r]) / (real'(cycle - start_at) * 2.2222e-3);
-    $display("THROUGHPUT ring %0d: %0.2f M/s", r, rate);
-    if (rate < 20.0) begin
-      tb_error($sformatf("ring %0d acknowledged %0.2f M writes/s, target 20 M/s", r, rate));
+    if (rings[r]) begin
+      window_ok += env.ok_writes[r] - start_ok[r];
+      rates[r] = real'(env.ok_writes[r] - start_ok[r]) * 450.0 / real'(span);
+      total += rates[r];
+      $display("THROUGHPUT ring %0d: %0.2f M/s", r, rates[r]);
+      $display("NOTE    ring %0d refused pushes %0d", r, refusals[r]);
     end
   end
-  $display("NOTE    APB transfers %0d, refused requests %0d, max wait states %0d",
-           env.apb.transfers, env.refused, env.apb.max_wait);
+  $display("NOTE    aggregate %0.2f M/s over %0d cycles, %0.2f APB transfers per write",
+           total, span,
+           real'(env.apb.transfers - start_transfers) / real'((window_ok == 0) ? 1 : window_ok));
+  $display("NOTE    turns passed on an outstanding ticket %0d", guarded);
+
+  // Held writes are issued too, so none is dropped
+  for (int r = 0; r < NumRings; r++) begin
+    if (held[r] != null) begin
+      env.issue(held[r], 1'b1);
+    end
+  end
   env.drain();
+endtask
+
+function automatic void throughput_check(bit [3:0] rings, real rates [NumRings]);
+  for (int r = 0; r < NumRings; r++) begin
+    if (rings[r] && rates[r] < 20.0) begin
+      tb_error($sformatf("ring %0d acknowledged %0.2f M writes/s, target 20 M/s", r, rates[r]));
+    end
+  end
+endfunction
+
+// All four rings loaded at once
+task automatic test_throughput();
+  longint unsigned window;
+  real             rates [NumRings];
+  if (!$value$plusargs("WINDOW=%d", window)) begin
+    window = 20000;
+  end
+  init_controller();
+  env.final_check = 1'b1;
+  throughput_load(4'hF, window, rates);
+  throughput_check(4'hF, rates);
+  $display("NOTE    max wait states %0d", env.apb.max_wait);
+endtask
+
+// One ring loaded at a time, the others idle
+task automatic test_throughput_single();
+  longint unsigned window;
+  real             rates [NumRings];
+  real             single [NumRings];
+  if (!$value$plusargs("WINDOW=%d", window)) begin
+    window = 20000;
+  end
+  init_controller();
+  env.final_check = 1'b1;
+  for (int r = 0; r < NumRings; r++) begin
+    throughput_load(4'(1 << r), window, rates);
+    single[r] = rates[r];
+  end
+  throughput_check(4'hF, single);
+  $display("NOTE    max wait states %0d", env.apb.max_wait);
 endtask
 
 // =============================================================================
@@ -1682,7 +1772,7 @@ task automatic test_poll_timeout();
     // Nothing else on the bus, so the level is seen within one read
     do begin
       env.csr_read(RegCplLevel, level);
-    end while (level[6:0] == 0 && cycle - t.push_at < 2000000);
+    end while (level[7:0] == 0 && cycle - t.push_at < 2000000);
     seen = cycle;
     env.pop_completion(got);
     first_tx = 0;
@@ -2920,6 +3010,7 @@ task automatic run_test(string name);
     "directed":      test_directed();
     "random":        test_random();
     "throughput":    test_throughput();
+    "throughput_single": test_throughput_single();
     "errors":        test_errors();
     "delin":         test_delin();
     "reset_core":    test_reset_core();
