@@ -851,6 +851,9 @@ Cause  Name                  Event                                    Node and t
 =====  ====================  =======================================  =============
 
 Where a ring has two records in one cycle, the lower cause number is kept.
+Records of one cycle are written in ring order, and a read of ``FAULT_HEAD``
+in the same cycle makes no room for them. A broadcast acknowledgement with a
+code other than ``OK`` gives the ``PARTIAL`` record of its broadcast only.
 
 Reading ``CPL_HEAD`` when the head entry has no data pops it. When data
 follows, the entry stays until ``CPL_DATA`` is read, which pops it. Reading

@@ -4,6 +4,7 @@
 -f rtl/mpsn_common.f
 rtl/ctrl/mpsn_engine_pkg.sv
 rtl/ctrl/mpsn_host_pkg.sv
+rtl/ctrl/mpsn_fault_pkg.sv
 rtl/common/mpsn_delin.sv
 rtl/ctrl/mpsn_engine_queue.sv
 rtl/ctrl/mpsn_engine_send.sv
@@ -26,6 +27,7 @@ rtl/ctrl/mpsn_seq_pkg.sv
 rtl/ctrl/mpsn_seq_issue.sv
 rtl/ctrl/mpsn_seq_queue.sv
 rtl/ctrl/mpsn_seq.sv
+rtl/ctrl/mpsn_error_log.sv
 rtl/ctrl/mpsn_csr.sv
 rtl/ctrl/mpsn_apb_slave.sv
 rtl/ctrl/mpsn_tap_pkg.sv

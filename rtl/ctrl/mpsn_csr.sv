@@ -27,7 +27,13 @@ module mpsn_csr
     output logic         [TickDivW-1:0]               tick_div_o,
     output logic                                      irq_o,
     input  word_t                                     seq_rdata_i = '0,
-    input  logic                                      seq_done_i = 1'b0
+    input  logic                                      seq_done_i = 1'b0,
+    output logic                                      fault_pop_o,
+    input  word_t                                     fault_head_i = '0,
+    output logic                                      lost_read_o,
+    input  counter_t                                  lost_count_i = '0,
+    input  logic                                      record_irq_i = 1'b0,
+    input  logic                                      lost_irq_i = 1'b0
 );
 
   localparam int unsigned HalfNodes = NumNodes / 2;
@@ -220,7 +226,9 @@ module mpsn_csr
       irq_set.ring_down[r]   = ring_status_i[r].down && !down_seen_q[r];
       irq_set.node_failed[r] = |(ring_status_i[r].failed & ~failed_seen_q[r]);
     end
-    irq_set.seq_done = SeqPresent && seq_done_i;
+    irq_set.seq_done       = SeqPresent && seq_done_i;
+    irq_set.fault_record   = record_irq_i;
+    irq_set.fault_overflow = lost_irq_i;
   end
 
   assign irq_clear = (csr_write_i && (csr_addr_i == RegIrqStatus)) ? csr_wdata_i[IrqW-1:0] : '0;
@@ -241,7 +249,14 @@ module mpsn_csr
     end
   end
 
-  assign irq_o = irq_q;
+  assign irq_o       = irq_q;
+
+  // ===========================================================================
+  // Fault log reads
+  // ===========================================================================
+
+  assign fault_pop_o = csr_read_i && (csr_addr_i == RegFaultHead);
+  assign lost_read_o = csr_read_i && (csr_addr_i == RegFaultOverflow);
 
   // ===========================================================================
   // Read data
@@ -299,8 +314,8 @@ module mpsn_csr
         RegNodeCount:      csr_rdata_o = node_count_q;
         RegIrqStatus:      csr_rdata_o[IrqW-1:0] = irq_status_q;
         RegIrqMask:        csr_rdata_o[IrqW-1:0] = irq_mask_q;
-        RegFaultHead:      csr_rdata_o = '0;
-        RegFaultOverflow:  csr_rdata_o = '0;
+        RegFaultHead:      csr_rdata_o = fault_head_i;
+        RegFaultOverflow:  csr_rdata_o[CounterW-1:0] = lost_count_i;
         default:           ;
       endcase
     end
@@ -312,10 +327,8 @@ module mpsn_csr
 
   `MPSN_ASSERT(NoReadAndWrite, !(csr_read_i && csr_write_i), clk_i, rst_ni)
   `MPSN_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_mask_q)), clk_i, rst_ni)
-  `MPSN_ASSERT(
-      UnbuiltCausesClear,
-      !irq_status_q.fault_record && !irq_status_q.fault_overflow && (SeqPresent || !irq_status_q.seq_done),
-      clk_i, rst_ni)
+  `MPSN_ASSERT(UnbuiltCausesClear, SeqPresent || !irq_status_q.seq_done, clk_i, rst_ni)
+  `MPSN_ASSERT(FaultPopOnRead, fault_pop_o |-> !csr_write_i, clk_i, rst_ni)
   `MPSN_ASSERT(ClearAfterWrite,
                |failed_clear_o |-> $past
                (csr_write_i && (csr_addr_i[CsrIndexW-1:3] == RegFailed[CsrIndexW-1:3])), clk_i,

@@ -188,6 +188,12 @@ module mpsn_ctrl
   logic         [NumRings-1:0][NumNodes-1:0] failed_clear;
   logic         [TickDivW-1:0]               tick_div;
   logic                                      tick;
+  logic                                      fault_pop;
+  word_t                                     fault_head;
+  logic                                      fault_overflow_read;
+  counter_t                                  fault_overflow;
+  logic                                      fault_written;
+  logic                                      fault_lost;
 
   mpsn_csr #(
       .TapPresent  (TapPresent),
@@ -209,7 +215,13 @@ module mpsn_ctrl
       .tick_div_o    (tick_div),
       .irq_o         (irq_o),
       .seq_rdata_i   (seq_rdata),
-      .seq_done_i    (seq_done)
+      .seq_done_i    (seq_done),
+      .fault_pop_o   (fault_pop),
+      .fault_head_i  (fault_head),
+      .lost_read_o   (fault_overflow_read),
+      .lost_count_i  (fault_overflow),
+      .record_irq_i  (fault_written),
+      .lost_irq_i    (fault_lost)
   );
 
   mpsn_timebase u_timebase (
@@ -252,6 +264,8 @@ module mpsn_ctrl
   // Ring controllers
   // ===========================================================================
 
+  mpsn_fault_pkg::ring_fault_t [NumRings-1:0] ring_fault;
+
   for (genvar r = 0; r < NumRings; r++) begin : g_ring
     mpsn_ring_ctrl #(
         .BcastEnable(BcastEnable)
@@ -271,10 +285,27 @@ module mpsn_ctrl
         .cpl_ready_i   (ring_cpl_ready[r]),
         .status_o      (ring_status[r]),
         .events_o      (ring_events[r]),
+        .fault_o       (ring_fault[r]),
         .tx_data_o     (ring_tx_data_o[r]),
         .rx_data_i     (ring_rx_data_i[r])
     );
   end
+
+  // ===========================================================================
+  // Error log
+  // ===========================================================================
+
+  mpsn_error_log u_error_log (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .fault_i        (ring_fault),
+      .pop_i          (fault_pop),
+      .head_o         (fault_head),
+      .overflow_read_i(fault_overflow_read),
+      .overflow_o     (fault_overflow),
+      .written_o      (fault_written),
+      .lost_o         (fault_lost)
+  );
 
   // ===========================================================================
   // Assertions

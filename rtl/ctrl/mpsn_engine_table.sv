@@ -7,6 +7,7 @@
 module mpsn_engine_table
   import mpsn_pkg::*;
   import mpsn_engine_pkg::*;
+  import mpsn_fault_pkg::*;
 (
     input logic                 clk_i,
     input logic                 rst_ni,
@@ -82,7 +83,10 @@ module mpsn_engine_table
     // Counter events
     output logic stale_o,
     output logic duplicate_o,
-    output logic phase_timeout_o
+    output logic phase_timeout_o,
+
+    // Fault records
+    output engine_fault_t fault_o
 );
 
   // ===========================================================================
@@ -554,6 +558,56 @@ module mpsn_engine_table
       poll_ret_value_o <= ret_value;
     end
   end
+
+  // ===========================================================================
+  // Fault records
+  // ===========================================================================
+
+  // Decided beside the slot update from the same inputs and registered, so
+  // the records add no depth to the update paths
+  engine_fault_t fault_d;
+  engine_fault_t fault_q;
+
+  always_comb begin
+    fault_d = '0;
+
+    // answer
+    fault_d.answer.node = evt_slot.node;
+    fault_d.answer.tag = evt_tag;
+    if (rx_final && fin_code == CplNoRecord) begin
+      fault_d.answer_valid = 1'b1;
+      fault_d.answer.cause = FaultNoRecord;
+    end else if (rx_final && fin_code inside {CplBridgeTmo, CplInstReset}) begin
+      fault_d.answer_valid = 1'b1;
+      fault_d.answer.cause = FaultBridge;
+    end else if (ack_bad) begin
+      fault_d.answer_valid = 1'b1;
+      fault_d.answer.cause = FaultPartial;
+      fault_d.answer.node  = evt_slot.group;
+    end
+
+    // last deadline
+    fault_d.deadline.node = dl_slot.node;
+    fault_d.deadline.tag  = deadline_tag_i;
+    if (dl_end && dl_slot.step == StepBcast) begin
+      fault_d.deadline_valid = dl_slot.acks < dl_slot.wanted;
+      fault_d.deadline.cause = FaultPartial;
+      fault_d.deadline.node  = dl_slot.group;
+    end else if (dl_end) begin
+      fault_d.deadline_valid = 1'b1;
+      fault_d.deadline.cause = dl_was_sent ? FaultTimeout : FaultNotSent;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= '0;
+    end else begin
+      fault_q <= fault_d;
+    end
+  end
+
+  assign fault_o = fault_q;
 
   // ===========================================================================
   // Registers

@@ -6,6 +6,7 @@
 
 module mpsn_ring_ctrl
   import mpsn_pkg::*;
+  import mpsn_fault_pkg::*;
 #(
     parameter bit BcastEnable = 1'b1
 ) (
@@ -24,6 +25,7 @@ module mpsn_ring_ctrl
     input  logic                        cpl_ready_i,
     output ring_status_t                status_o,
     output ring_events_t                events_o,
+    output ring_fault_t                 fault_o,
     output byte_t                       tx_data_o,
     input  byte_t                       rx_data_i
 );
@@ -32,35 +34,36 @@ module mpsn_ring_ctrl
   // Engine
   // ===========================================================================
 
-  logic                     pkt_valid;
-  pkt_t                     pkt;
-  logic                     pkt_ready;
-  tag_view_t [ NumTags-1:0] tag_view;
-  logic                     evt_valid;
-  rx_evt_t                  evt;
-  logic                     alloc_valid;
-  tag_t                     alloc_tag;
-  logic                     end_valid;
-  tag_t                     end_tag;
-  logic                     end_quarantine;
-  logic                     deadline_valid;
-  tag_t                     deadline_tag;
-  logic                     deadline_last;
-  logic                     release_valid;
-  tag_t                     release_tag;
-  logic                     result_valid;
-  node_t                    result_node;
-  logic                     result_timeout;
-  logic      [NumNodes-1:0] failed;
-  logic                     ring_up;
-  logic                     ring_down;
-  logic      [         4:0] tags_in_use;
-  logic      [NumNodes-1:0] reserved;
-  logic      [NumNodes-1:0] bcast_map;
-  logic                     engine_stale;
-  logic                     duplicate;
-  logic                     retransmit;
-  logic                     phase_timeout;
+  logic                         pkt_valid;
+  pkt_t                         pkt;
+  logic                         pkt_ready;
+  tag_view_t     [ NumTags-1:0] tag_view;
+  logic                         evt_valid;
+  rx_evt_t                      evt;
+  logic                         alloc_valid;
+  tag_t                         alloc_tag;
+  logic                         end_valid;
+  tag_t                         end_tag;
+  logic                         end_quarantine;
+  logic                         deadline_valid;
+  tag_t                         deadline_tag;
+  logic                         deadline_last;
+  logic                         release_valid;
+  tag_t                         release_tag;
+  logic                         result_valid;
+  node_t                        result_node;
+  logic                         result_timeout;
+  logic          [NumNodes-1:0] failed;
+  logic                         ring_up;
+  logic                         ring_down;
+  logic          [         4:0] tags_in_use;
+  logic          [NumNodes-1:0] reserved;
+  logic          [NumNodes-1:0] bcast_map;
+  logic                         engine_stale;
+  logic                         duplicate;
+  logic                         retransmit;
+  logic                         phase_timeout;
+  engine_fault_t                engine_fault;
 
   mpsn_engine #(
       .BcastEnable(BcastEnable)
@@ -105,7 +108,8 @@ module mpsn_ring_ctrl
       .stale_o         (engine_stale),
       .duplicate_o     (duplicate),
       .retransmit_o    (retransmit),
-      .phase_timeout_o (phase_timeout)
+      .phase_timeout_o (phase_timeout),
+      .fault_o         (engine_fault)
   );
 
   // ===========================================================================
@@ -218,9 +222,80 @@ module mpsn_ring_ctrl
   end
 
   // ===========================================================================
+  // Fault records
+  // ===========================================================================
+
+  logic        [    NumNodes-1:0] failed_seen_q;
+  logic                           down_seen_q;
+  logic        [    NumNodes-1:0] failed_new;
+  node_t                          failed_node;
+  logic        [FaultSources-1:0] source_valid;
+  fault_rec_t  [FaultSources-1:0] source;
+  ring_fault_t                    fault_d;
+  ring_fault_t                    fault_q;
+
+  assign failed_new = failed & ~failed_seen_q;
+
+  always_comb begin
+    failed_node = '0;
+    for (int n = NumNodes - 1; n >= 0; n--) begin
+      if (failed_new[n]) begin
+        failed_node = node_t'(n);
+      end
+    end
+  end
+
+  always_comb begin
+    source_valid[0] = engine_fault.deadline_valid;
+    source[0]       = engine_fault.deadline;
+    source_valid[1] = engine_fault.answer_valid;
+    source[1]       = engine_fault.answer;
+    source_valid[2] = |failed_new;
+    source[2]       = '{cause: FaultNodeFailed, node: failed_node, tag: '0};
+    source_valid[3] = ring_down && !down_seen_q;
+    source[3]       = '{cause: FaultRingDown, node: '0, tag: '0};
+    source_valid[4] = sync_lost;
+    source[4]       = '{cause: FaultSyncLost, node: '0, tag: '0};
+  end
+
+  // Records of one cycle meet here, the lower cause is kept and the others
+  // are counted as dropped
+  always_comb begin
+    fault_d = '0;
+    for (int s = 0; s < FaultSources; s++) begin
+      if (source_valid[s]) begin
+        if (!fault_d.valid || source[s].cause < fault_d.rec.cause) begin
+          fault_d.rec = source[s];
+        end
+        if (fault_d.valid) begin
+          fault_d.dropped = fault_d.dropped + 1'b1;
+        end
+        fault_d.valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_seen_q <= '0;
+      down_seen_q   <= 1'b0;
+      fault_q       <= '0;
+    end else begin
+      failed_seen_q <= failed;
+      down_seen_q   <= ring_down;
+      fault_q       <= fault_d;
+    end
+  end
+
+  assign fault_o = fault_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  `MPSN_ASSERT(OneNodeFailsAtOnce, $onehot0(failed_new), clk_i, rst_ni)
+  `MPSN_ASSERT(DroppedCountsMeeting, fault_d.valid |-> 32'(fault_d.dropped) + 1 == $countones
+                                     (source_valid), clk_i, rst_ni)
   `MPSN_ASSERT(StaleOnePerPacket, !(rx_stale && engine_stale), clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(TxKnown, tx_data_o, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)

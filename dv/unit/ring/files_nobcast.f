@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/mpsn_pkg.sv
 rtl/ctrl/mpsn_engine_pkg.sv
+rtl/ctrl/mpsn_fault_pkg.sv
 rtl/common/mpsn_delin.sv
 rtl/ctrl/mpsn_engine_queue.sv
 rtl/ctrl/mpsn_engine_pairs.sv
