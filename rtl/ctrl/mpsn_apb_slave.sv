@@ -217,7 +217,7 @@ module mpsn_apb_slave
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q <= '0;
-    end else if (capture && (kind == AccessPush)) begin
+    end else if (capture) begin
       req_q <= req_d;
     end
   end
@@ -250,9 +250,9 @@ module mpsn_apb_slave
   // Entries are kept in the RAM, and the oldest one or two are prefetched into
   // the head and next registers. CPL_HEAD and CPL_DATA read the head register,
   // and the RAM is driven from registered state only, so the bus decode never
-  // reaches the macro pins. The counts drop at capture, but the head register
-  // moves in the access cycle, off the decode path. No capture can fall in
-  // that cycle.
+  // reaches the macro pins. The pop is decided at capture and applied to the
+  // head register and the counts in the access cycle, off the decode path. No
+  // capture can fall in that cycle, so the next one sees the new counts.
   localparam int unsigned CplEntryW = $bits(cpl_entry_t);
 
   cpl_entry_t incoming;
@@ -399,9 +399,9 @@ module mpsn_apb_slave
       reserved_q <= '0;
       used_q     <= '0;
     end else begin
-      held_q     <= held_q + cpl_level_t'(write) - cpl_level_t'(pop);
+      held_q     <= held_q + cpl_level_t'(write) - cpl_level_t'(pop_q);
       reserved_q <= reserved_q + cpl_level_t'(accept) - cpl_level_t'(write);
-      used_q     <= used_q + cpl_level_t'(accept) - cpl_level_t'(pop);
+      used_q     <= used_q + cpl_level_t'(accept) - cpl_level_t'(pop_q);
     end
   end
 
@@ -471,10 +471,10 @@ module mpsn_apb_slave
   `MPSN_ASSERT(UsedIsSum, used_q == held_q + reserved_q, clk_i, rst_ni)
   `MPSN_ASSERT(UsedBound, used_q <= CplFull, clk_i, rst_ni)
   `MPSN_ASSERT(PopHeld, pop |-> held_q != '0, clk_i, rst_ni)
-  `MPSN_ASSERT(NoPushAndPop, !(accept && pop), clk_i, rst_ni)
+  `MPSN_ASSERT(NoPushAndPop, !(accept && pop_q), clk_i, rst_ni)
 
   // RAM and prefetch registers
-  `MPSN_ASSERT(HeldIsSum, held_q + cpl_level_t'(pop_q) == ram_count_q + cpl_level_t'($countones
+  `MPSN_ASSERT(HeldIsSum, held_q == ram_count_q + cpl_level_t'($countones
                ({head_valid_q, next_valid_q, ram_read_q})), clk_i, rst_ni)
   `MPSN_ASSERT(PointersAgree, ram_wr_ptr_q == ram_rd_ptr_q + ram_count_q[CplPtrW-1:0], clk_i,
                rst_ni)
@@ -485,9 +485,10 @@ module mpsn_apb_slave
   `MPSN_ASSERT(BypassOnlyWhenEmpty, bypass |-> ram_count_q == '0 && !ram_read_q, clk_i, rst_ni)
   `MPSN_ASSERT(PoppedStillHead, pop_q |-> head_valid_q, clk_i, rst_ni)
 
-  // The RAM latency never shows at the bus. Outside the access cycle of a
-  // pop, the head register is valid exactly when an entry is held.
-  `MPSN_ASSERT(HeadPrefetched, !pop_q |-> head_valid_q == (held_q != '0), clk_i, rst_ni)
+  // The RAM latency never shows at the bus. The head register is valid
+  // exactly when an entry is held.
+  `MPSN_ASSERT(HeadPrefetched, head_valid_q == (held_q != '0), clk_i, rst_ni)
+  `MPSN_ASSERT(PopInAccess, pop_q |-> active_q && !capture, clk_i, rst_ni)
   `MPSN_ASSERT(NoCaptureAfterPop, pop |=> !capture, clk_i, rst_ni)
   `MPSN_ASSERT(EmptyCplVisible, write && held_q == '0 |=> head_valid_q, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(HeadKnown, head_valid_q ? head_q : '0, clk_i, rst_ni)

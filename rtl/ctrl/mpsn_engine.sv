@@ -60,7 +60,10 @@ module mpsn_engine
     output logic                stale_o,
     output logic                duplicate_o,
     output logic                retransmit_o,
-    output logic                phase_timeout_o
+    output logic                phase_timeout_o,
+
+    // Fault records
+    output mpsn_fault_pkg::engine_fault_t fault_o
 );
 
   // ===========================================================================
@@ -221,6 +224,54 @@ module mpsn_engine
   end
 
   // ===========================================================================
+  // Admission lookups
+  // ===========================================================================
+
+  // The reservation and failure of the admitted node are looked up a cycle
+  // ahead, for every window entry and poll context at the pick and for the
+  // held request after it. A lookup taken in a cycle that may change those
+  // states is stale, and the admission waits one cycle for a fresh one.
+  node_look_t [NumHosts-1:0][WindowSize-1:0] win_look;
+  node_look_t [NumPolls-1:0]                 poll_look;
+  node_look_t                                pick_look;
+  node_look_t                                look_q;
+  logic                                      look_stale_q;
+  logic                                      look_change;
+
+  always_comb begin
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int p = 0; p < WindowSize; p++) begin
+        win_look[h][p] = look_of(win[h][p].node, reserved_q, owner_q, failed_i);
+      end
+    end
+    for (int c = 0; c < NumPolls; c++) begin
+      poll_look[c] = look_of(poll_ctx[c].node, reserved_q, owner_q, failed_i);
+    end
+    pick_look = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      if (pick_host == host_t'(h)) begin
+        pick_look = win_look[h][pick_pos];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_q       <= '0;
+      look_stale_q <= 1'b1;
+    end else begin
+      look_stale_q <= look_change;
+      if (pick_valid_q) begin
+        look_q <= look_of(pick_req_q.node, reserved_q, owner_q, failed_i);
+      end else if (poll_found) begin
+        look_q <= poll_look[poll_pick];
+      end else begin
+        look_q <= pick_look;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Admission
   // ===========================================================================
 
@@ -243,8 +294,8 @@ module mpsn_engine
   // The picked request is copied at the pick, and its entry stays in place
   // until it is admitted, because only an admission pops a queue.
   assign admit_req = pick_req_q;
-  assign owned_self = reserved_q[admit_req.node] && owner_q[admit_req.node] == admit_req.host;
-  assign owned_other = reserved_q[admit_req.node] && owner_q[admit_req.node] != admit_req.host;
+  assign owned_self = look_q.reserved && look_q.owner == admit_req.host;
+  assign owned_other = look_q.reserved && look_q.owner != admit_req.host;
   assign unsupported = !pick_poll_q && (admit_req.op == OpInvalid ||
                                         (admit_req.op == OpBroadcast && !BcastEnable));
 
@@ -279,7 +330,7 @@ module mpsn_engine
       end else begin
         admit_kind = AdmitPhase;
       end
-    end else if (failed_i[admit_req.node]) begin
+    end else if (look_q.failed) begin
       admit_code = CplNodeFailed;
     end else if (owned_other) begin
       admit_code = CplReserved;
@@ -293,7 +344,8 @@ module mpsn_engine
   assign needs_ring = admit_kind == AdmitPhase;
   assign poll_refuse = pick_poll_q && admit_kind == AdmitComplete;
   assign admit_drop = pick_valid_q && pick_poll_q && !poll_due[pick_ctx_q];
-  assign admit_valid = pick_valid_q && !admit_drop && (!needs_ring || ring_up_i || ring_down_i);
+  assign admit_valid = pick_valid_q && !admit_drop && !look_stale_q &&
+      (!needs_ring || ring_up_i || ring_down_i);
   // A poll request takes a context and no tag, and is known from its op alone
   assign poll_accept = pick_valid_q && !pick_poll_q && pick_req_q.op == OpPoll && poll_free;
   assign admit_fire = poll_accept || (admit_valid && admit_kind != AdmitPoll &&
@@ -445,7 +497,8 @@ module mpsn_engine
       .poll_ret_value_o (poll_ret_value),
       .stale_o          (table_stale),
       .duplicate_o      (table_duplicate),
-      .phase_timeout_o  (table_timeout)
+      .phase_timeout_o  (table_timeout),
+      .fault_o          (fault_o)
   );
 
   // ===========================================================================
@@ -486,6 +539,10 @@ module mpsn_engine
   end
 
   assign hold_done = res_pend_q && !others_on_node;
+
+  // Grants, host resets, failed-mark clears and timeouts may change a lookup
+  assign look_change = hold_done || (|host_reset_i) || (|failed_clear_i) ||
+      (result_valid_o && result_timeout_o);
 
   logic  [ NumNodes-1:0] reserved_d;
   host_t [ NumNodes-1:0] owner_d;
@@ -598,6 +655,8 @@ module mpsn_engine
                clk_i, rst_ni)
   `MPSN_ASSERT(PickStable, pick_valid_q && !admit_fire && !admit_drop |=> pick_valid_q && $stable
                            (pick_host_q) && $stable(pick_pos_q), clk_i, rst_ni)
+  `MPSN_ASSERT(LookFresh, pick_valid_q && !look_stale_q |-> look_q == look_of(
+                          pick_req_q.node, reserved_q, owner_q, failed_i), clk_i, rst_ni)
   `MPSN_ASSERT(OneReserveWaiting, admit_fire && admit_kind == AdmitHold |-> !res_pend_q, clk_i,
                rst_ni)
   `MPSN_ASSERT(HoldTagHeld, res_pend_q |-> slot[res_tag_q].state == SlotHold, clk_i, rst_ni)

@@ -88,9 +88,25 @@ package mpsn_engine_pkg;
     AdmitPoll     = 2'd3
   } admit_e;
 
+  // Reservation and failure of one node, looked up for admission
+  typedef struct packed {
+    logic  reserved;
+    host_t owner;
+    logic  failed;
+  } node_look_t;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
+
+  function automatic node_look_t look_of(node_t node, logic [NumNodes-1:0] reserved,
+                                         host_t [NumNodes-1:0] owner, logic [NumNodes-1:0] failed);
+    node_look_t look;
+    look.reserved = reserved[node];
+    look.owner    = owner[node];
+    look.failed   = failed[node];
+    return look;
+  endfunction
 
   function automatic pkt_op_e pkt_op_of(step_e step, host_op_e op);
     pkt_op_e pkt_op;

@@ -51,13 +51,18 @@ module mpsn_recovery
   // Time base
   // ===========================================================================
 
+  // The ahead count runs one cycle before the clock, for the due check of
+  // the scan read stage
   logic [ClockW-1:0] now_q;
+  logic [ClockW-1:0] ahead_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q <= '0;
+      now_q   <= '0;
+      ahead_q <= ClockW'(1);
     end else begin
-      now_q <= now_q + ClockW'(1);
+      now_q   <= now_q + ClockW'(1);
+      ahead_q <= ahead_q + ClockW'(1);
     end
   end
 
@@ -90,8 +95,13 @@ module mpsn_recovery
   logic              pick_last_q;
   logic [ClockW-1:0] pick_when_q;
   logic [ TimeW-1:0] pick_period_q;
+  logic              pick_due_q;
+  logic [ClockW-1:0] scan_gap;
   logic              scan_touched;
 
+  // The due check is made in the read stage against the clock of the
+  // compare stage, which keeps the subtraction off the timer enables
+  assign scan_gap = ahead_q - when_q[scan_q];
   assign scan_touched = (alloc_valid_i && (alloc_tag_i == scan_q))
                      || (end_valid_i && (end_tag_i == scan_q));
 
@@ -104,6 +114,7 @@ module mpsn_recovery
       pick_last_q       <= 1'b0;
       pick_when_q       <= '0;
       pick_period_q     <= '0;
+      pick_due_q        <= 1'b0;
     end else begin
       pick_valid_q      <= !scan_touched;
       pick_q            <= scan_q;
@@ -112,10 +123,10 @@ module mpsn_recovery
       pick_last_q       <= (left_q[scan_q] == '0);
       pick_when_q       <= when_q[scan_q];
       pick_period_q     <= period_q[scan_q];
+      pick_due_q        <= !scan_gap[ClockW-1];
     end
   end
 
-  logic              pick_due;
   logic [ClockW-1:0] pick_gap;
   logic              pick_touched;
   logic              fire_deadline;
@@ -126,12 +137,11 @@ module mpsn_recovery
 
   // A time is due once the clock has reached it
   assign pick_gap = now_q - pick_when_q;
-  assign pick_due = !pick_gap[ClockW-1];
   assign pick_touched = (alloc_valid_i && (alloc_tag_i == pick_q))
                      || (end_valid_i && (end_tag_i == pick_q));
 
-  assign fire_deadline = pick_valid_q && pick_waiting_q && pick_due && !pick_touched;
-  assign fire_release = pick_valid_q && pick_quarantine_q && pick_due && !pick_touched;
+  assign fire_deadline = pick_valid_q && pick_waiting_q && pick_due_q && !pick_touched;
+  assign fire_release = pick_valid_q && pick_quarantine_q && pick_due_q && !pick_touched;
 
   // The sums are split in halves with the upper half added for both carries,
   // so the adders stay short on the path into the tag timers
@@ -362,5 +372,7 @@ module mpsn_recovery
   `MPSN_ASSERT(FlushStartsBusy, flush_o |=> flush_busy_i, clk_i, rst_ni)
   `MPSN_ASSERT(UpNotDown, ring_up_o |-> !ring_down_o, clk_i, rst_ni)
   `MPSN_ASSERT(AllocSum, alloc_when == now_q + ClockW'(attempt_time_i), clk_i, rst_ni)
+  `MPSN_ASSERT(AheadOfClock, ahead_q == now_q + ClockW'(1), clk_i, rst_ni)
+  `MPSN_ASSERT(DueOfClock, pick_valid_q |-> pick_due_q == !pick_gap[ClockW-1], clk_i, rst_ni)
 
 endmodule
