@@ -396,11 +396,13 @@ module mpsn_node_tb;
     end
   end
 
-  // No request while the instrument side is in reset
-  logic [2:0] inst_rst_history;
+  // No request while the instrument side is in reset. The check waits eight
+  // core cycles, so at least one instrument edge has passed even where a
+  // random start left the synchronized reset low with no edge to act on.
+  logic [7:0] inst_rst_history = '1;
   always @(negedge clk) begin
-    inst_rst_history <= {inst_rst_history[1:0], inst_rst_n};
-    if ((inst_rst_history == 3'b000) && !inst_rst_n) begin
+    inst_rst_history <= {inst_rst_history[6:0], inst_rst_n};
+    if ((inst_rst_history == '0) && !inst_rst_n) begin
       check(!inst_req, "inst_req_o high during instrument reset");
     end
   end
