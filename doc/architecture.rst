@@ -17,9 +17,9 @@ describes how the units are built and how they connect.
 
 The controller units and their files are listed below.
 
-==================  ====================  ====================================================
+==================  ====================  =================================================================
 Unit                Module                Function
-==================  ====================  ====================================================
+==================  ====================  =================================================================
 top                 ``mpsn_ctrl``         host ports, CSR block, four ring controllers
 APB slave           ``mpsn_apb_slave``    decode, descriptor staging, completion FIFO
 CSR block           ``mpsn_csr``          configuration, status views, counters
@@ -27,6 +27,7 @@ host ring queues    ``mpsn_host_router``  request routing by ring, completion ro
 timebase            ``mpsn_timebase``     poll tick every ``TICK_DIV`` cycles
 TAP                 ``mpsn_tap``          1149.1 controller, PACKET register, crossings, completion entries
 sequencer           ``mpsn_seq``          list RAM, issue with fences and skips, completion queue
+fault log           ``mpsn_error_log``    32-entry fault-record FIFO, lost-record count
 ring controller     ``mpsn_ring_ctrl``    engine, transmitter, receiver, recovery of one ring
 transaction engine  ``mpsn_engine``       host queues, tag allocation, tag table, operations
 engine parts        ``mpsn_engine_*``     queue, pairs (sequence, sync and busy state), table, send, poll
@@ -34,20 +35,20 @@ packet transmitter  ``mpsn_tx``           slot framing, scrambling, HEC and CRC-
 response receiver   ``mpsn_rx``           delineation, checks, classification, tag match
 recovery manager    ``mpsn_recovery``     deadlines, quarantine, fail-fast, resynchronization
 delineator          ``mpsn_delin``        16-phase HEC delineation, shared with the node
-==================  ====================  ====================================================
+==================  ====================  =================================================================
 
 The node units are listed below.
 
-====================  ====================  ================================================
+====================  ====================  ========================================================
 Unit                  Module                Function
-====================  ====================  ================================================
+====================  ====================  ========================================================
 top                   ``mpsn_node``         reset synchronizers, ring side, bridge
 ring datapath         ``mpsn_node_ring``    forwarding, conversion, rewrite, commit
 records               ``mpsn_node_record``  decision rules, records, queue entries, bridge hand-over
 insertion             ``mpsn_node_insert``  insertion slots, packet build, 16-byte buffer
 node-local registers  ``mpsn_node_regs``    registers with address bit 15 set, counters
 instrument bridge     ``mpsn_node_bridge``  crossing, bridge timeout, abort, instrument port
-====================  ====================  ================================================
+====================  ====================  ========================================================
 
 Common wrappers sit in ``rtl/common``: the synchronizer ``mpsn_cdc_sync``,
 the reset synchronizer ``mpsn_rst_sync``, the handshake crossing
@@ -168,7 +169,12 @@ Host ring queues hold eight requests per host and ring. The engine reads
 the first four entries of each queue as its admission window.
 
 The receiver presents an event two cycles after byte 15 of its packet and a
-bad-header count at byte 7. The recovery manager scans the 16 tags in a read
+bad-header count at byte 7. The tag table matches the event against its slot
+in one cycle and applies it in the next, after each tag has checked its own
+state again, so an event takes effect three cycles after byte 15. Admission
+uses reserved, owner and failed lookups taken a cycle ahead, and waits one
+cycle when a reserve grant, a host reset, a failed-mark clear or a timeout
+result may have changed them. The recovery manager scans the 16 tags in a read
 stage and a compare stage, so a deadline or a quarantine release acts 1 to
 16 cycles after its time. ``ATTEMPT_TIME`` and ``RETRY_LIMIT`` are taken per
 tag when it is allocated. The first slot of the transmitter starts two
@@ -181,6 +187,10 @@ Host Ports
 The APB slave answers writes, window writes and reads of the descriptor,
 ticket and completion registers without a wait state and other register
 reads with one, so a window write and a completion read take four cycles.
+The 128 completion entries are held in the 1R1W RAM wrapper, and the oldest
+one or two are prefetched into registers, so a completion is readable at
+``CPL_HEAD`` two cycles after it leaves the host router. A completion pop is
+decided when the transfer is captured and applied in its access cycle.
 It decides a push from the target queue's ready in the cycle it captures the
 transfer and raises the request one cycle later, which holds because a
 queue that is ready stays ready until its host pushes.
@@ -192,6 +202,11 @@ Update-DR. The ticket carried through the rings is the entry index, and the
 TAP restores its own ticket when the completion arrives. A session bit
 carried with each request lets the TAP discard the completions of requests
 sent before a TAP reset.
+
+Each ring controller reports at most one fault record a cycle, built from
+registered engine, recovery and receiver events, and the fault log writes up
+to four records a cycle into its 32-entry FIFO, so a burst on all four rings
+fills it in eight cycles.
 
 The sequencer reads its list RAM one entry ahead into a three-slot prefetch,
 so it can issue one entry per cycle. A completion entry is reserved at
@@ -215,9 +230,9 @@ the records, which are all known by then.
 The timing of a packet whose byte 0 is on ``ring_data_i`` in cycle T is
 given below.
 
-=========  ==================================================================
+=========  ==========================================================================
 Cycle      Event
-=========  ==================================================================
+=========  ==========================================================================
 T+1        byte 0 in stage 1, kind and address matched, kind bits flipped
 T+6        HEC corrected by 0x5F, HEC verdict, decision and scrambling key registered
 T+7..T+14  payload rewritten
@@ -225,7 +240,7 @@ T+15,T+16  CRC-16 bytes corrected
 T+16       request CRC-16 verdict
 T+17       effects committed
 T+k+2      byte k on ``ring_data_o``, or T+k+18 while the buffer holds traffic
-=========  ==================================================================
+=========  ==========================================================================
 
 The rules are decided at T+6 and committed at T+17. A completion of the
 same host's access waits while that host's request is between decision and
@@ -312,6 +327,7 @@ slot rate per ring    450 MHz / 16 = 28.1 M packets/s
 write target          20 M/s per ring = 71 % of slots, below the 26.4 M/s left after the idle minimum of one in 16
 round trip, 64 nodes  128 forwarding + 16 request + node access + 16 response + controller, about 240 cycles unloaded, 280 cycles (0.62 us) at 20 M/s
 tag limit             16 tags in flight / 0.62 us = 25.7 M/s
+completion FIFO       about 60 requests in flight at 4 x 21 M/s and 0.7 us, plus queued and held completions, so 128 entries
 attempt time default  4096 cycles (9.1 us), above 64 x 18 cycles of loaded ring plus the bridge timeout and insertion limit of 1024 cycles each
 quarantine default    4096 cycles, the longest life of a response
 resynchronization     first good header within 21 bytes, then DELTA-1 more at 16 bytes = 101 bytes, below 112

@@ -293,3 +293,44 @@ found no further fault at the sizes given in the README of
      - An attempt that the transmitter takes in the cycle the phase ends
        counts as sent ("Controller Behaviour", Quarantine and fail-fast).
      - ``mpsn_table``, ``m8``
+
+Later Changes
+=============
+
+Changes to the architecture after the review were worked through the same
+way, by a concrete failing case. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - Four rings loaded with window writes at 20 M/s each need about 60
+       requests in flight plus queued requests and held completions. A
+       64-entry completion FIFO refused pushes, and one ring fell to 6.8 M/s.
+     - medium
+     - The completion FIFO holds 128 entries in a RAM behind the APB slave
+       ("Registers", Control and status registers).
+     - ``tb_throughput`` and ``tb_throughput_single``, passed
+   * - DR-21
+     - At the throughput target a write stayed outstanding while 256 later
+       APB requests were accepted, and a new request received its ticket, so
+       the two completions could not be told apart.
+     - medium
+     - The APB slave refuses a request whose ticket is still outstanding
+       ("Host Requests and Completions", Completion codes).
+     - ``apb_1`` and ``tb_throughput_wrap``
+   * - DR-22
+     - A request corrupted before its node and the same corruption of the
+       same byte of its response cancel in the corrected CRC-16, and the
+       response passes its check.
+     - low
+     - None in this revision. The rate, about 3e-10 a packet at one
+       corrupted byte in 10,000, is of the order of the CRC-16's own
+       undetected rate. Listed as a known issue.
+     - not covered by a test

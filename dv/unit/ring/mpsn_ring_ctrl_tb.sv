@@ -1500,6 +1500,74 @@ module mpsn_ring_ctrl_tb #(
     end
   endtask
 
+  // A broadcast that ends PARTIAL at its last deadline, or TIMEOUT on a sync
+  // op ahead of it, leaves every node of the ring to be synced again
+  task automatic run_bcast_short();
+    ticket_t     ticket;
+    int unsigned previous[NumNodes];
+    int          span;
+    int          k;
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      directed(0, OpWrite, node_t'(n), 16'h8001, 32'h4, CplOk);
+    end
+    bcast_req(0, 2, 16'h00E0, 32'hE0E0_0001, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+
+    // PARTIAL at the last deadline, with no sync op needed
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      previous[n] = u_ring.syncs[n][0];
+    end
+    u_ring.mute_node = int'(num_nodes) - 1;
+    bcast_req(0, 2, 16'h00E0, 32'hE0E0_0002, num_nodes, CplPartial, num_nodes - 1, ticket);
+    wait_idle();
+    u_ring.mute_node = -1;
+    span = int'(done_cycle[0][int'(ticket)]) - int'(accept_cycle[0][int'(ticket)]);
+    if (span < (RetryLimit + 1) * AttemptTime) begin
+      fail($sformatf("PARTIAL after %0d cycles, before the last deadline", span));
+    end
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      if (u_ring.syncs[n][0] != previous[n]) begin
+        fail($sformatf("node %0d synced for a broadcast of a synced host", n));
+      end
+    end
+
+    // every node synced again, ahead of the next broadcast on the wire
+    bcast_first_tx = -1;
+    bcast_req(0, 2, 16'h00E0, 32'hE0E0_0003, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      expect_sync(0, node_t'(n), previous[n], "after PARTIAL at the last deadline");
+      k = last_phase_of(0, n, PktSync);
+      if (k < 0 || bcast_first_tx < 0 || int'(phases[k].first_tx) >= bcast_first_tx) begin
+        fail($sformatf("no sync op to node %0d left ahead of the broadcast", n));
+      end
+    end
+    expect_bcast(members_of(2), 16'h00E0, 32'hE0E0_0003);
+
+    // TIMEOUT on the sync op to the last node, which host 1 syncs last
+    u_ring.deaf_node = int'(num_nodes) - 1;
+    bcast_req(1, 2, 16'h00E1, 32'hE1E1_0001, num_nodes, CplTimeout, -1, ticket);
+    wait_idle();
+
+    // The last attempt may still be on the ring when the phase ends, so the
+    // node stays deaf until it has come back unserved.
+    repeat (200) @(posedge clk);
+    u_ring.deaf_node = -1;
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      previous[n] = u_ring.syncs[n][1];
+      if (previous[n] != ((n < int'(num_nodes) - 1) ? 1 : 0)) begin
+        fail($sformatf("%0d sync ops to node %0d before the TIMEOUT", previous[n], n));
+      end
+    end
+
+    bcast_req(1, 2, 16'h00E1, 32'hE1E1_0002, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      expect_sync(1, node_t'(n), previous[n], "after TIMEOUT on a sync op");
+    end
+    expect_bcast(members_of(2), 16'h00E1, 32'hE1E1_0002);
+  endtask
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -1539,7 +1607,8 @@ module mpsn_ring_ctrl_tb #(
       "bcast_absent": begin
         fail_limit = 2;
       end
-      "poll_after_write", "window_busy", "bcast_corrupt", "ring_down", "reserve_bcast", "m8": begin
+      "poll_after_write", "window_busy", "bcast_corrupt", "ring_down", "reserve_bcast", "m8",
+          "bcast_short": begin
         watch_wire = 1'b1;
       end
       "throughput": begin
@@ -1585,6 +1654,7 @@ module mpsn_ring_ctrl_tb #(
       "ring_down": run_ring_down();
       "reserve_bcast": run_reserve_bcast();
       "m8": run_m8();
+      "bcast_short": run_bcast_short();
       default: begin
         run_random();
         wait_idle();
