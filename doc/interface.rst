@@ -348,12 +348,11 @@ Every request ends with exactly one completion record (type
 ``host_cpl_t``) holding the host, ring, ticket, code and data. Every request
 that a host port accepts takes the next ticket of that host, including a
 request that ends at once. Tickets are 8 bits wide and wrap. The sequencer
-never issues a ticket that is still outstanding. An APB or TAP ticket can be
-issued again while an older request with the same ticket is outstanding,
-when 256 later requests of that host were accepted meanwhile (a ring held
-down for its ``DOWN_TIME`` under heavy traffic can do this), so software
-that keeps requests outstanding that long also tells completions apart by
-ring. The record carries data (``has_data``) for a read or rmw that ends ``OK``,
+and the APB slave never issue a ticket that is still outstanding. A TAP
+ticket can be issued again while an older TAP request with the same ticket
+is outstanding, when 256 later TAP requests were accepted meanwhile, so
+TAP software that keeps a request outstanding that long also tells
+completions apart by ring. The record carries data (``has_data``) for a read or rmw that ends ``OK``,
 a poll that ends ``OK`` or ends ``POLL_TIMEOUT`` after at least one read
 completed, and a broadcast that ends ``OK`` or ``PARTIAL``, and no data
 otherwise (``CONFLICT`` included). A TAP completion ended by a core reset is
@@ -767,7 +766,12 @@ other                       ``pslverr_o``
 ==========================  ==================================================================
 
 A write to the instrument window is one posted write request of host 0, and
-takes the ticket in ``TICKET``. A read of the window ends with
+takes the ticket in ``TICKET``. An APB ticket is outstanding from the acceptance of its request
+until the read of ``CPL_HEAD`` or ``CPL_DATA`` that pops its completion. A
+window write or descriptor push whose ticket in ``TICKET`` is outstanding
+ends with ``pslverr_o``, has no effect and leaves ``TICKET`` unchanged, so a
+completion left unread for 256 requests holds back further pushes until it
+is read. A read of the window ends with
 ``pslverr_o``. A window write or a descriptor push that finds its ring queue
 full, or no free completion entry, ends with ``pslverr_o`` and has no effect.
 

@@ -225,8 +225,9 @@ module mpsn_apb_slave
   // Only this port fills its own ring queues, so a queue seen ready in the
   // capture cycle still has room one cycle later.
   logic cpl_free;
+  logic ticket_busy_q;
 
-  assign push_go     = req_ready_i[push_ring] && cpl_free;
+  assign push_go     = req_ready_i[push_ring] && cpl_free && !ticket_busy_q;
   assign req_valid_o = finish && go_q;
   assign accept      = req_valid_o && req_ready_i[req_q.ring];
 
@@ -406,6 +407,51 @@ module mpsn_apb_slave
   end
 
   // ===========================================================================
+  // Outstanding tickets
+  // ===========================================================================
+
+  // A ticket is outstanding from the access cycle that accepts its request to
+  // the access cycle of the read that pops its completion. The bit of the
+  // next ticket is kept in ticket_busy_q, so the push decision at capture
+  // reads one flop instead of a 256-way select. Accept and pop never share a
+  // cycle, and no capture falls in either, so each cycle updates it one way.
+  ticket_map_t outstanding_q;
+  ticket_map_t outstanding_d;
+  logic        ticket_busy_d;
+  ticket_t     released;
+
+  assign released = head_q.ticket;
+
+  always_comb begin
+    outstanding_d = outstanding_q;
+    if (accept) begin
+      outstanding_d[ticket_q] = 1'b1;
+    end
+    if (pop_q) begin
+      outstanding_d[released] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    ticket_busy_d = ticket_busy_q;
+    if (accept) begin
+      ticket_busy_d = outstanding_q[ticket_q+ticket_t'(1)];
+    end else if (pop_q && (released == ticket_q)) begin
+      ticket_busy_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      ticket_busy_q <= 1'b0;
+    end else begin
+      outstanding_q <= outstanding_d;
+      ticket_busy_q <= ticket_busy_d;
+    end
+  end
+
+  // ===========================================================================
   // Local read data
   // ===========================================================================
 
@@ -464,6 +510,18 @@ module mpsn_apb_slave
   `MPSN_ASSERT(PushOnlyWhenReady, req_valid_o |-> req_ready_i[req_o.ring], clk_i, rst_ni)
   `MPSN_ASSERT(PushHasEntry, req_valid_o |-> used_q < CplFull, clk_i, rst_ni)
   `MPSN_ASSERT(PushIsHostApb, req_valid_o |-> req_o.host == HostApb, clk_i, rst_ni)
+
+  // Tickets
+  `MPSN_ASSERT(TicketNotReused, accept |-> !outstanding_q[ticket_q], clk_i, rst_ni)
+  `MPSN_ASSERT(ReleaseWasOutstanding, pop_q |-> outstanding_q[released], clk_i, rst_ni)
+  `MPSN_ASSERT(CplTicketOutstanding, cpl_valid_i |-> outstanding_q[cpl_i.ticket], clk_i, rst_ni)
+  `MPSN_ASSERT(TicketBusyAhead, ticket_busy_q == outstanding_q[ticket_q], clk_i, rst_ni)
+  `MPSN_ASSERT(OneTicketPerEntry, $countones(outstanding_q) == int'(used_q), clk_i, rst_ni)
+  `MPSN_ASSERT(PushTicketFree, req_valid_o |-> !ticket_busy_q, clk_i, rst_ni)
+  `MPSN_COVER(CoverTicketRefused,
+              capture && kind == AccessPush && ticket_busy_q && req_ready_i[push_ring] && cpl_free,
+              clk_i, rst_ni)
+  `MPSN_COVER(CoverTicketReleased, pop_q && released == ticket_q && ticket_busy_q, clk_i, rst_ni)
 
   // Completion FIFO and reservation count
   `MPSN_ASSERT(CplReserved, cpl_valid_i |-> reserved_q != '0, clk_i, rst_ni)

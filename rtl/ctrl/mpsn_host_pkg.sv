@@ -23,6 +23,7 @@ package mpsn_host_pkg;
   typedef logic [CsrIndexW-1:0] csr_index_t;
   typedef logic [CplLevelW-1:0] cpl_level_t;
   typedef logic [CounterW-1:0] counter_t;
+  typedef logic [(1 << TicketW)-1:0] ticket_map_t;
 
   // ===========================================================================
   // Address map

@@ -235,33 +235,46 @@ module mpsn_apb_tb;
     int        cycle;
   } exp_cpl_t;
 
-  host_req_t            exp_req         [       $];
-  exp_cpl_t             exp_cpl         [       $];
-  int                   model_ticket;
-  int                   model_used;
-  int                   model_accepted;
-  int                   model_delivered;
-  int                   model_popped;
-  logic      [    31:0] model_rw        [logic      [31:0]];
-  int                   model_count     [NumRings]          [NumCounters];
-  logic      [IrqW-1:0] model_irq;
-  host_req_t            desc;
+  host_req_t              exp_req           [       $];
+  exp_cpl_t               exp_cpl           [       $];
+  int                     model_ticket;
+  int                     model_used;
+  int                     model_accepted;
+  int                     model_delivered;
+  int                     model_popped;
+  ticket_map_t            model_outstanding;
+  logic        [    31:0] model_rw          [logic      [31:0]];
+  int                     model_count       [NumRings]          [NumCounters];
+  logic        [IrqW-1:0] model_irq;
+  host_req_t              desc;
 
   function automatic void model_reset();
     exp_req.delete();
     exp_cpl.delete();
-    model_ticket    = 0;
-    model_used      = 0;
-    model_accepted  = 0;
-    model_delivered = 0;
-    model_popped    = 0;
-    model_irq       = '0;
-    desc            = '0;
+    model_ticket      = 0;
+    model_used        = 0;
+    model_accepted    = 0;
+    model_delivered   = 0;
+    model_popped      = 0;
+    model_outstanding = '0;
+    model_irq         = '0;
+    desc              = '0;
     foreach (rw_regs[i]) model_rw[rw_regs[i].offset] = rw_regs[i].reset;
     for (int r = 0; r < NumRings; r++) begin
       for (int k = 0; k < NumCounters; k++) model_count[r][k] = 0;
     end
   endfunction
+
+  // A popped completion releases its ticket
+  task automatic model_pop();
+    exp_cpl_t done;
+    done = exp_cpl.pop_front();
+    if (!model_outstanding[done.cpl.ticket])
+      fail($sformatf("completion of ticket %0d, which is not outstanding", done.cpl.ticket));
+    model_outstanding[done.cpl.ticket] = 1'b0;
+    model_used--;
+    model_popped++;
+  endtask
 
   // ===========================================================================
   // Ring stand-ins
@@ -434,6 +447,7 @@ module mpsn_apb_tb;
   logic                captured;
   logic [NumRings-1:0] snap_ready;
   int                  snap_used;
+  logic                snap_busy;
   int                  snap_cycle;
   logic                snap_cpl;
   logic                reset_in_xfer;
@@ -446,6 +460,7 @@ module mpsn_apb_tb;
       captured = 1'b1;
       for (int r = 0; r < NumRings; r++) snap_ready[r] = ring_req_ready[r][HostApb];
       snap_used  = model_used;
+      snap_busy  = model_outstanding[ticket_t'(model_ticket)];
       snap_cycle = cycle;
       snap_cpl   = host_cpl_valid[HostApb];
     end
@@ -540,16 +555,18 @@ module mpsn_apb_tb;
     end
     if (!reset_in_xfer && waits != 0) fail($sformatf("%0d wait states at %h", waits, addr));
     if (!reset_in_xfer && waits > max_waits) max_waits = waits;
-    want_err = !valid_push || !snap_ready[req.ring] || (snap_used >= CplDepth);
+    want_err = !valid_push || !snap_ready[req.ring] || (snap_used >= CplDepth) || snap_busy;
     if (pslverr !== want_err) begin
       fail($sformatf(
-           "push %h ring %0d: PSLVERR %b, expected %b (ready %b, used %0d)",
+           "push %h ring %0d: PSLVERR %b, expected %b (ready %b, used %0d, ticket %0d busy %b)",
            addr,
            req.ring,
            pslverr,
            want_err,
            snap_ready[req.ring],
-           snap_used
+           snap_used,
+           ticket_t'(model_ticket),
+           snap_busy
            ));
     end
     went = !want_err;
@@ -557,6 +574,7 @@ module mpsn_apb_tb;
       req.host   = HostApb;
       req.ticket = ticket_t'(model_ticket);
       exp_req.push_back(req);
+      model_outstanding[req.ticket] = 1'b1;
       model_ticket++;
       model_used++;
       model_accepted++;
@@ -648,9 +666,7 @@ module mpsn_apb_tb;
       fail($sformatf("CPL_HEAD %h, expected %p", head, want.cpl));
     end
     if (!want.cpl.has_data) begin
-      void'(exp_cpl.pop_front());
-      model_used--;
-      model_popped++;
+      model_pop();
       return;
     end
 
@@ -662,9 +678,7 @@ module mpsn_apb_tb;
     end
     reg_read(AdrCplData, data);
     if (data !== want.cpl.data) fail($sformatf("CPL_DATA %h, expected %h", data, want.cpl.data));
-    void'(exp_cpl.pop_front());
-    model_used--;
-    model_popped++;
+    model_pop();
   endtask
 
   task automatic drain_completions();
@@ -954,9 +968,7 @@ module mpsn_apb_tb;
     reg_read(AdrCplData, value);
     if (exp_cpl[0].cpl.has_data) begin
       if (value !== exp_cpl[0].cpl.data) fail("CPL_DATA of a data entry");
-      void'(exp_cpl.pop_front());
-      model_used--;
-      model_popped++;
+      model_pop();
     end else if (value !== 0) begin
       fail("CPL_DATA of an entry without data not zero");
     end
@@ -972,6 +984,93 @@ module mpsn_apb_tb;
     end
     quiesce();
     drain_completions();
+  endtask
+
+  // ===========================================================================
+  // Ticket reuse
+  // ===========================================================================
+
+  // One write is held on ring 3 while 255 later requests on the other rings
+  // complete and are popped. The next push would take the held ticket, so it
+  // is refused while the write is in flight and while its completion waits
+  // unread, and the push straight after the pop is accepted with that ticket.
+  task automatic test_ticket_wrap();
+    logic    went;
+    logic    got_one;
+    ticket_t held;
+    int      ring;
+    int      guard;
+    cpl_data_mode = -1;
+    quiesce();
+    drain_completions();
+
+    // The write that stays outstanding
+    @(negedge clk);
+    serve    = 4'b0111;
+    stall    = '0;
+    cpl_hold = 1'b0;
+    held     = ticket_t'(model_ticket);
+    window_write(3, 7, 32'h0123, $urandom(), went);
+    if (!went) fail("held write refused");
+
+    // 255 later requests, each followed by one completion read
+    for (int i = 0; i < (1 << TicketW) - 1; i++) begin
+      ring = i % (NumRings - 1);
+      while (queue_level[ring] >= QueueSlots - 1) @(negedge clk);
+      if (i % 5 == 0) begin
+        desc_load('{op: OpRead, ring: ring_t'(ring), node: node_t'(i), addr: 16'(i), default: '0
+                  });
+        desc_push(went);
+      end else begin
+        window_write(ring, i % NumNodes, i, $urandom(), went);
+      end
+      if (!went) fail($sformatf("request %0d after the held write refused", i + 1));
+      read_completion(got_one);
+    end
+    guard = 0;
+    while (guard < 2000 && (ring_queue[0].size() + ring_queue[1].size() + ring_queue[2].size() +
+                            ring_inflight[0].size() + ring_inflight[1].size() +
+                            ring_inflight[2].size() + int'(|ring_cpl_valid)) != 0) begin
+      @(negedge clk);
+      guard++;
+    end
+    drain_completions();
+    if (model_used != 1 || ticket_t'(model_ticket) != held)
+      fail($sformatf("%0d requests outstanding, next ticket %0d", model_used, model_ticket));
+    check_level();
+
+    // Refused while the held write is in flight
+    window_write(0, 1, 2, $urandom(), went);
+    if (went) fail("window write accepted with its ticket outstanding");
+    desc_push(went);
+    if (went) fail("descriptor push accepted with its ticket outstanding");
+    window_write(3, 2, 2, $urandom(), went);
+    if (went) fail("window write to the held ring accepted with its ticket outstanding");
+    csr_check(AdrTicket, word_t'(held), "TICKET after refused pushes");
+
+    // Refused while its completion is held unread
+    @(negedge clk);
+    serve[3] = 1'b1;
+    guard    = 0;
+    while (model_delivered == model_popped && guard < 2000) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (CplLatency + 1) @(negedge clk);
+    window_write(1, 3, 4, $urandom(), went);
+    if (went) fail("window write accepted with the completion of its ticket unread");
+    check_level();
+
+    // The pop frees the ticket for the very next push
+    read_completion(got_one);
+    if (!got_one || model_used != 0) fail("completion of the held write not popped");
+    window_write(2, 9, 32'h4567, $urandom(), went);
+    if (!went) fail("window write refused after its ticket was released");
+    held = held + ticket_t'(1);
+    csr_check(AdrTicket, word_t'(held), "TICKET after the released ticket was used");
+    quiesce();
+    drain_completions();
+    check_level();
   endtask
 
   task automatic test_registers_live();
@@ -1167,9 +1266,8 @@ module mpsn_apb_tb;
       fail("pop read with no completion expected");
       return;
     end
-    want = exp_cpl.pop_front();
-    model_used--;
-    model_popped++;
+    want = exp_cpl[0];
+    model_pop();
     if (by_data) begin
       if (value !== want.cpl.data)
         fail($sformatf(
@@ -1471,7 +1569,7 @@ module mpsn_apb_tb;
     // on, whatever value the random start gave the flops
     rst_n         = 1'b1;
     #1;
-    rst_n         = 1'b0;
+    rst_n = 1'b0;
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1491,6 +1589,8 @@ module mpsn_apb_tb;
     test_back_to_back_pops();
     test_pop_meets_cpl();
     $display("INFO    back-to-back pops and pop races checked");
+    test_ticket_wrap();
+    $display("INFO    ticket reuse checked");
     test_registers_live();
     test_timebase();
     $display("INFO    status, interrupt and timebase checked");
