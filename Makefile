@@ -56,7 +56,7 @@ SYNTH_RESETS_mpsn_node := rst_ni inst_rst_ni
 # =============================================================================
 
 .PHONY: all lint test test-long elab model synth check-tools clean
-all: lint test elab
+all: lint test elab mutants formal coverage
 
 # Fails the build named by the stem if one of its file lists is missing
 define check_lists
