@@ -58,3 +58,10 @@ endif
 ifeq ($(DESIGN_NAME),mpsn_host_router)
 export CORE_UTILIZATION = 5
 endif
+
+# The APB slave holds one register-file macro beside a few thousand cells, and
+# at the default density the router left shorts at the macro's pin edge
+ifeq ($(DESIGN_NAME),mpsn_apb_slave)
+export CORE_UTILIZATION = 20
+export MACRO_PLACE_HALO = 5 5
+endif
