@@ -93,6 +93,7 @@ RUN_TESTS = $(PYTHON) dv/run_tests.py --list dv/tests.list --jobs $(JOBS) \
 
 test:
 	$(RUN_TESTS) --group ci --out $(BUILD_DIR)/test $(TESTS)
+	$(PYTHON) dv/tests/pkt_check.py
 
 test-long:
 	$(RUN_TESTS) --group long --out $(BUILD_DIR)/test-long $(TESTS)

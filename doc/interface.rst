@@ -208,17 +208,19 @@ are detected and never corrected.
 When a node changes the kind of a request to response it flips bits 7 and 6
 of byte 0. It then adds the constant 0x5F, the CRC-8 of the bytes C0 00 00 00
 00, to the HEC as that byte passes, so a header that was good stays good and
-a header that was corrupted stays bad.
+a header that was corrupted stays bad. Because a header error met before the
+node keeps its syndrome, the node also marks the CRC-16 of every packet it
+could not verify (see Conversion).
 
 Payload Scrambling and CRC-16
 -----------------------------
 
 The CRC-16 uses the polynomial x^16+x^12+x^5+1 with initial value FFFF, most
 significant bit first, no reflection and no final XOR. It runs over header
-bytes 0 to 4, with the two kind bits of byte 0 taken as zero, and then over
-payload bytes 6 to 13 as they are sent on the ring. The kind change of a
-node therefore leaves the CRC-16 unchanged, and a corrupted header address
-is caught by the CRC-16 even where the HEC misses it.
+bytes 0 to 4, kind bits included, and then over payload bytes 6 to 13 as
+they are sent on the ring. A request payload therefore never checks good
+under a response header, and a corrupted header address is caught by the
+CRC-16 even where the HEC misses it.
 
 The payload is scrambled so that repeated register data cannot form good
 headers at a false byte phase. The CRC-16 state after header byte 4 is the
@@ -228,31 +230,36 @@ Each step outputs bit 15 of the state and shifts in the XOR of bits 15, 13,
 are added (XOR) to the payload. The functions ``hec_of``, ``crc16_hdr``,
 ``scramble_key`` and ``crc16_payload`` of ``mpsn_pkg`` compute these values.
 
-A node that rewrites payload bytes in place adds the CRC of the change to the
-received CRC-16 instead of computing a fresh one. A request whose payload
-arrived corrupted therefore leaves as a response that also fails its check.
-A response that a node builds from nothing gets fresh check bytes.
+A node that converts a request sends fresh check bytes, the CRC-16 of bytes
+0 to 13 as it sends them. When the conversion was not verified it adds the
+failure mark 0x5AC3 (``CrcFailMark``) to them. No single byte error at any
+position of a packet changes the CRC-16 check by 0x5AC3, so a marked packet
+fails its check at the controller after no error or one further byte error.
+A response that a node builds from nothing also gets fresh check bytes.
 
 Worked Vectors
 --------------
 
 The vectors below were computed by an independent implementation of the
-rules above and are given in wire order. They are used by the package test.
+rules above (``dv/tests/pkt_check.py``) and are given in wire order. They are
+used by the package test.
 
 ==  =================================================  ===============================================
 ID  Packet                                             Bytes 0 to 15
 ==  =================================================  ===============================================
 V1  idle                                               00 00 00 00 00 55 11 0C FC C7 71 0F 1C A8 A4 3F
-V2  write, node 5, tag 3, host 0, seq 5, addr 0010,    45 31 05 00 10 7F 83 F3 36 75 E1 E9 54 2C 5D 8E
+V2  write, node 5, tag 3, host 0, seq 5, addr 0010,    45 31 05 00 10 7F 92 9B C4 E7 1F F8 60 D6 EB 3B
     data 12345678
-V3  V2 converted by node 5 to PENDING                  85 31 05 00 10 20 91 C7 60 0D E1 E9 54 2C 95 09
-V4  FINAL OK response to V2                            85 31 05 00 10 20 11 C7 60 0D E1 E9 54 2C 68 88
-V5  FINAL OK read response, node 63, tag 15, host 1,   BF F4 FF 80 00 62 79 5C 37 A9 B8 54 20 D0 A3 D3
+V3  V2 converted by node 5 to PENDING                  85 31 05 00 10 20 B3 17 85 05 19 9A 80 74 C6 D5
+V4  FINAL OK response to V2                            85 31 05 00 10 20 33 17 85 05 19 9A 80 74 3B 54
+V5  FINAL OK read response, node 63, tag 15, host 1,   BF F4 FF 80 00 62 5B 8C D2 A1 40 27 F4 88 F0 0F
     retry, seq 127, addr 8000, data CAFEF00D
-V6  broadcast write, group 2, tag 7, host 2, seq 9,    C2 79 09 01 23 9C 5D 2C CE BF 75 66 A7 1D E5 DA
+V6  broadcast write, group 2, tag 7, host 2, seq 9,    C2 79 09 01 23 9C 6E 94 D9 25 73 04 47 BF 00 B3
     addr 0123, data 0000ABCD
-V7  compare-and-write, node 9, tag 0, host 0, seq 33,  49 02 21 00 42 2B 8D 68 7E 95 A0 0A 21 26 9C 26
+V7  compare-and-write, node 9, tag 0, host 0, seq 33,  49 02 21 00 42 2B 9C 00 8C 07 5E 1B 15 DC 2A 93
     addr 0042, expected 10, new 11
+V8  V2 with byte 3 XOR 10 before node 5, converted     85 31 05 10 10 20 92 9B C4 E7 1F F8 60 D6 CA 1E
+    with a bad HEC and marked
 ==  =================================================  ===============================================
 
 In a stream of idle packets only byte phase 0 holds a good header.
@@ -294,7 +301,9 @@ to 15. After a garbage burst or a dropped or duplicated byte ends, the
 receiver is back in SYNC within DELTA+1 packet times (112 bytes at the
 defaults) when the ring carries packets with varying headers. At DELTA 1 a
 false good header inside a payload can hold a wrong lock for one more packet
-time, so the bound is then DELTA+2 packet times.
+time, so the bound is then DELTA+2 packet times. After a dropped or
+duplicated byte, each good header that a payload happens to form at the old
+phase restarts its run of bad headers and adds one packet time.
 
 A node forwards every byte in every state. It converts and answers requests
 only in SYNC, and inserts a packet only while the last header at the locked
@@ -442,11 +451,18 @@ order, for a request from host h with sequence number s.
 #. The bridge is stalled: FINAL ``STALLED``.
 #. Otherwise: PENDING, and the request is queued in the entry of host h.
 
-When the HEC is bad the payload passes unchanged. Every effect of the rules
-above (queueing, record update, register write) takes place only when the
-request payload CRC-16, known at byte 15, is good. Otherwise the response
-leaves with a bad CRC-16, nothing changes in the node, and the controller
-retransmits.
+When the HEC is bad the payload passes unchanged. Once byte 0 is converted
+the node follows the packet by its own byte count to byte 15, whatever its
+delineator does meanwhile, and converts no other packet before that. The
+conversion is verified when the HEC is good, the received CRC-16 of the
+request is good, and the delineator stayed in SYNC at the packet's phase
+from byte 0 to byte 14. The node decides this as byte 14 leaves, when
+byte 15 has already arrived. A verified conversion leaves with the fresh
+CRC-16 of the bytes sent, and any other with that value plus the failure
+mark. Every effect of the rules above (queueing, record update, register
+write) takes place only for a verified conversion. Otherwise nothing
+changes in the node, the controller sees a bad CRC-16 and retransmits, and
+the retry is decided afresh by the rules above.
 
 The record
 ----------
@@ -845,7 +861,7 @@ Cause  Name                  Event                                    Node and t
 =====  ====================  =======================================  =============
 1      ``TIMEOUT``           a unicast phase ended ``TIMEOUT``         both
 2      ``NOT_SENT``          a phase ended ``NOT_SENT``                both
-3      ``NODE_FAILED``       a node was marked failed                 node
+3      ``NODE_FAILED``       a node was marked failed                 node, tag zero
 4      ``RING_DOWN``         the ring was reported down               zero
 5      ``SYNC_LOST``         the receiver left SYNC                   zero
 6      ``NO_RECORD``         a node answered ``NO_RECORD``             both

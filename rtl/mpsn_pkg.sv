@@ -50,6 +50,7 @@ package mpsn_pkg;
   localparam byte_t     KindFlipMask   = 8'hC0;
   localparam logic [15:0] Crc16Init    = 16'hFFFF;
   localparam logic [15:0] Crc16Poly    = 16'h1021;
+  localparam logic [15:0] CrcFailMark  = 16'h5AC3;
   localparam byte_t     Crc8Poly       = 8'h07;
   localparam logic [3:0] AlphaDefault  = 4'd7;
   localparam logic [3:0] DeltaDefault  = 4'd6;
@@ -322,12 +323,11 @@ package mpsn_pkg;
     return c;
   endfunction
 
-  // Header part of the CRC-16, with the kind bits taken as zero
+  // Header part of the CRC-16, which also seeds the payload key
   function automatic logic [15:0] crc16_hdr(hdr_t hdr);
     logic [8*HdrBytes-1:0] bytes;
     logic [15:0] c;
     bytes = hdr;
-    bytes[8*HdrBytes-1-:2] = 2'b00;
     c = Crc16Init;
     for (int i = HdrBytes - 1; i >= 0; i--) begin
       c = crc16_byte(c, bytes[8*i+:8]);

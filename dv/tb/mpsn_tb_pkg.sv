@@ -186,7 +186,6 @@ package mpsn_tb_pkg;
     logic [15:0] r;
     hdr_bits_t   h;
     h          = hdr;
-    h[39:38]   = 2'b00;
     r          = 16'hFFFF;
     for (int i = 39; i >= 0; i--) begin
       r = tb_crc16_step(r, h[i]);

@@ -29,7 +29,6 @@ module mpsn_rx
   localparam phase_t HecIndex = phase_t'(HdrBytes);
   localparam phase_t CrcHighIndex = phase_t'(PktBytes - 2);
   localparam phase_t LastIndex = phase_t'(PktBytes - 1);
-  localparam byte_t KindMask = ~KindFlipMask;
 
   // ===========================================================================
   // Delineation
@@ -100,7 +99,7 @@ module mpsn_rx
     end else if (take_byte) begin
       if (byte_index == FirstIndex) begin
         hdr_bytes_q <= {hdr_bytes_q[HdrW-9:0], rx_data_i};
-        crc_q       <= crc16_byte(Crc16Init, rx_data_i & KindMask);
+        crc_q       <= crc16_byte(Crc16Init, rx_data_i);
       end else if (byte_index < HecIndex) begin
         hdr_bytes_q <= {hdr_bytes_q[HdrW-9:0], rx_data_i};
         crc_q       <= crc16_byte(crc_q, rx_data_i);

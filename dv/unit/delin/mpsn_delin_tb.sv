@@ -103,6 +103,7 @@ module mpsn_delin_tb;
   bit m_sync;
   int m_lock;
   int m_bad;
+  int m_restarts;
   bit m_last_good;
 
   // Expected outputs, indexed by cycle modulo 4
@@ -169,6 +170,7 @@ module mpsn_delin_tb;
         end
       end else if (ph == m_lock) begin
         if (good) begin
+          if (m_bad > 0) m_restarts++;
           m_bad = 0;
           m_last_good = 1;
         end else begin
@@ -299,14 +301,19 @@ module mpsn_delin_tb;
     // At DELTA 1 one false header in a payload takes the lock for a packet
     // time, which the rules allow, so one more packet time is given there
     if (eff(delta) == 1) limit += PktBytes;
+    // A good header at the old phase restarts its run of bad headers, so
+    // each one the payload forms there delays a lock move by a packet time
+    m_restarts = 0;
     n = 0;
-    while (n <= limit + 8) begin
+    while (n <= limit + PktBytes * m_restarts + 8) begin
       stream_bytes(1);
       n++;
       if (locked_right()) break;
     end
+    limit += PktBytes * m_restarts;
     if (n > limit) fail($sformatf("%s: SYNC after %0d bytes, limit %0d", what, n, limit));
-    else $display("NOTE    %s: SYNC after %0d bytes, limit %0d", what, n, limit);
+    else $display("NOTE    %s: SYNC after %0d bytes, limit %0d, %0d restarts", what, n, limit,
+                  m_restarts);
     worst = (n > worst) ? n : worst;
   endtask
 
@@ -514,7 +521,7 @@ module mpsn_delin_tb;
     if (build('0, '0) !== 128'h00_00_00_00_00_55_11_0C_FC_C7_71_0F_1C_A8_A4_3F) fail("V1 differs");
     if (build(
             v2, {32'h12345678, 32'h0}
-        ) !== 128'h45_31_05_00_10_7F_83_F3_36_75_E1_E9_54_2C_5D_8E) begin
+        ) !== 128'h45_31_05_00_10_7F_92_9B_C4_E7_1F_F8_60_D6_EB_3B) begin
       fail("V2 differs");
     end
 

@@ -3,4 +3,5 @@
 // =============================================================================
 -f rtl/mpsn_node.f
 +incdir+dv/unit/node
+dv/tb/mpsn_tb_pkg.sv
 dv/unit/node/mpsn_node_tb.sv

@@ -171,7 +171,6 @@ module mpsn_node_tb;
 
   function automatic logic [15:0] seed_of(logic [39:0] header);
     logic [15:0] crc;
-    header[39:38] = 2'b00;
     crc = 16'hFFFF;
     for (int i = 0; i < 5; i++) begin
       crc = crc16_step(crc, header[39-8*i-:8]);
@@ -237,26 +236,30 @@ module mpsn_node_tb;
     return {final_rsp, code, effect, replay, 1'b0, 8'h00, data, 16'h0000};
   endfunction
 
-  // In-place conversion of a received request, payload rewritten
-  function automatic pkt_bytes_t convert(pkt_bytes_t received, plain_t plain);
+  localparam logic [15:0] FailMark = 16'h5AC3;
+
+  // In-place conversion of a received request, payload rewritten under the
+  // response key and fresh check bytes, marked unless verified
+  function automatic pkt_bytes_t convert(pkt_bytes_t received, plain_t plain, bit verified);
     pkt_bytes_t  out;
     logic [15:0] seed;
-    plain_t      wire_bytes;
     out          = received;
     out[127:126] = out[127:126] ^ 2'b11;
     out[87:80]   = out[87:80] ^ 8'h5F;
-    seed         = seed_of(received[127:88]);
-    wire_bytes   = plain ^ key_of(seed);
-    out[79:16]   = wire_bytes;
-    out[15:0]    = received[15:0] ^ crc_over(16'h0000, received[79:16] ^ wire_bytes);
+    seed         = seed_of(out[127:88]);
+    out[79:16]   = plain ^ key_of(seed);
+    out[15:0]    = crc_over(seed, out[79:16]) ^ (verified ? 16'h0000 : FailMark);
     return out;
   endfunction
 
-  // In-place conversion with the payload left as received
+  // In-place conversion with a bad HEC: payload as received, marked
   function automatic pkt_bytes_t convert_header(pkt_bytes_t received);
-    received[127:126] = received[127:126] ^ 2'b11;
-    received[87:80]   = received[87:80] ^ 8'h5F;
-    return received;
+    pkt_bytes_t out;
+    out          = received;
+    out[127:126] = out[127:126] ^ 2'b11;
+    out[87:80]   = out[87:80] ^ 8'h5F;
+    out[15:0]    = crc_over(seed_of(out[127:88]), out[79:16]) ^ FailMark;
+    return out;
   endfunction
 
   function automatic hdr_t make_hdr(kind_e kind, node_t node, tag_t tag, host_t host,
@@ -290,15 +293,17 @@ module mpsn_node_tb;
     v6 = make_hdr(KindBroadcast, 6'd2, 4'd7, 2'd2, PktWrite, 1'b0, 7'd9, 16'h0123);
     v7 = make_hdr(KindRequest, 6'd9, 4'd0, 2'd0, PktCas, 1'b0, 7'd33, 16'h0042);
     check(build('0, '0) == IdlePkt, "vector V1");
-    check(build(v2, {32'h12345678, 32'h0}) == 128'h45310500107F83F33675E1E9542C5D8E, "vector V2");
-    check(convert(build(v2, {32'h12345678, 32'h0}), rsp(1'b0, 4'h0, 1'b0, 1'b0, '0)) ==
-          128'h85310500102091C7600DE1E9542C9509, "vector V3");
+    check(build(v2, {32'h12345678, 32'h0}) == 128'h45310500107F929BC4E71FF860D6EB3B, "vector V2");
+    check(convert(build(v2, {32'h12345678, 32'h0}), rsp(1'b0, 4'h0, 1'b0, 1'b0, '0), 1'b1) ==
+          128'h853105001020B3178505199A8074C6D5, "vector V3");
     check(build(as_response(v2), rsp(1'b1, 4'h0, 1'b0, 1'b0, '0)) ==
-          128'h85310500102011C7600DE1E9542C6888, "vector V4");
+          128'h85310500102033178505199A80743B54, "vector V4");
     check(build(v5, rsp(1'b1, 4'h0, 1'b0, 1'b0, 32'hCAFEF00D)) ==
-          128'hBFF4FF800062795C37A9B85420D0A3D3, "vector V5");
-    check(build(v6, {32'h0000ABCD, 32'h0}) == 128'hC2790901239C5D2CCEBF7566A71DE5DA, "vector V6");
-    check(build(v7, {32'h10, 32'h11}) == 128'h49022100422B8D687E95A00A21269C26, "vector V7");
+          128'hBFF4FF8000625B8CD2A14027F488F00F, "vector V5");
+    check(build(v6, {32'h0000ABCD, 32'h0}) == 128'hC2790901239C6E94D925730447BF00B3, "vector V6");
+    check(build(v7, {32'h10, 32'h11}) == 128'h49022100422B9C008C075E1B15DC2A93, "vector V7");
+    check(convert_header(flip_byte(build(v2, {32'h12345678, 32'h0}), 3, 8'h10)) ==
+          128'h853105101020929BC4E71FF860D6CA1E, "vector V8");
   endtask
 
   // ===========================================================================
@@ -1094,6 +1099,8 @@ module mpsn_node_tb;
     pkt_bytes_t   raw;
     bit           converted;
     bit           hec_ok;
+    bit           rewrite;
+    bit           verified;
     int           n_alt;
     plain_t [2:0] alt_plain;
     plain_t [2:0] alt_mask;
@@ -1109,6 +1116,9 @@ module mpsn_node_tb;
   int         cur_n;
   int         cur_c0;
   bit         cur_insert_ok;
+  bit         cur_convert;
+  int         cur_lock;
+  int         cur_kept;
   pkt_bytes_t cur_raw;
   int         input_from;
   int         ring_release;
@@ -1155,7 +1165,7 @@ module mpsn_node_tb;
     int         queues;
     header = hdr_of(it.raw);
     plain  = plain_of(it.raw);
-    crc_ok = crc_good(it.raw);
+    crc_ok = it.verified;
     t      = it.c0 + 5;
     h      = int'(header.host);
     it.host = h;
@@ -1403,9 +1413,14 @@ module mpsn_node_tb;
     it.droppable = is_droppable(cur_raw);
     it.host      = -1;
     header       = hdr_of(cur_raw);
-    if ((header.kind == KindRequest) && (header.node == NodeId)) begin
+    if (cur_convert) begin
+      // The header counts when the packet was still at the locked phase at
+      // the HEC, and the conversion is verified when it stayed there to
+      // byte 14 with both check bytes good
       it.converted = 1'b1;
-      if (it.hec_ok) begin
+      it.rewrite   = it.hec_ok && (cur_kept > 5);
+      it.verified  = it.rewrite && (cur_kept > 14) && crc_good(cur_raw);
+      if (it.rewrite) begin
         decide(it);
 
         // Known at byte 15, after a read of CRC_ERRORS has sent its data
@@ -1415,7 +1430,7 @@ module mpsn_node_tb;
 
         // An own PENDING answer is taken as a PENDING response that reaches
         // the buffer, so it drains the buffer like one from upstream
-        it.droppable = crc_good(cur_raw) && !it.any && (it.n_alt > 0);
+        it.droppable = it.verified && !it.any && (it.n_alt > 0);
         for (int i = 0; i < it.n_alt; i++) begin
           if (it.alt_plain[i][63] || (it.alt_mask[i] != FullMask)) begin
             it.droppable = 1'b0;
@@ -1443,7 +1458,9 @@ module mpsn_node_tb;
       end
       return;
     end
-    boundary = (dl_state[0] == DelinSync) && ((c & 15) == dl_lock[0]);
+    // A conversion is followed to its byte 15 whatever the delineator does
+    boundary = (dl_state[0] == DelinSync) && ((c & 15) == dl_lock[0]) &&
+        !(cur_open && cur_convert);
     if (cur_open && boundary) begin
       for (int i = 0; i < cur_n; i++) begin
         push_loose(byte_of(cur_raw, i), cur_c0 + i);
@@ -1455,6 +1472,16 @@ module mpsn_node_tb;
       cur_n         = 0;
       cur_c0        = c;
       cur_insert_ok = dl_lock_good[0];
+      cur_convert   = (b[7:6] == 2'(KindRequest)) && (b[5:0] == NodeId);
+      cur_lock      = dl_lock[0];
+      cur_kept      = 1;
+    end
+
+    // The node sees the delineator state one byte later than this model, so
+    // the state before byte n here is the state the node sees at byte n+1
+    if (cur_open && cur_convert && (cur_kept == cur_n + 1) && (dl_state[0] == DelinSync) &&
+        (dl_lock[0] == cur_lock)) begin
+      cur_kept = cur_n + 2;
     end
     dl_step(0, b, c, alpha_value(), delta_value());
     if (cur_open) begin
@@ -1501,13 +1528,13 @@ module mpsn_node_tb;
   int        trace_from;
   int        trace_to;
 
-  function automatic bit conv_matches(pkt_bytes_t got, pkt_bytes_t received, plain_t plain,
-                                      plain_t mask);
+  function automatic bit conv_matches(pkt_bytes_t got, pkt_bytes_t received, bit verified,
+                                      plain_t plain, plain_t mask);
     pkt_bytes_t want;
     if (got[127:80] != convert_header(received) >> 80) begin
       return 1'b0;
     end
-    want = convert(received, plain_of(got));
+    want = convert(received, plain_of(got), verified);
     if (got != want) begin
       return 1'b0;
     end
@@ -1684,13 +1711,13 @@ module mpsn_node_tb;
       chosen  = '0;
       if (!it.converted) begin
         matched = (p == it.raw);
-      end else if (!it.hec_ok) begin
+      end else if (!it.rewrite) begin
         matched = (p == convert_header(it.raw));
       end else if (it.any) begin
-        matched = conv_matches(p, it.raw, '0, '0);
+        matched = conv_matches(p, it.raw, it.verified, '0, '0);
       end else begin
         for (int i = 0; i < it.n_alt; i++) begin
-          if (!matched && conv_matches(p, it.raw, it.alt_plain[i], it.alt_mask[i])) begin
+          if (!matched && conv_matches(p, it.raw, it.verified, it.alt_plain[i], it.alt_mask[i])) begin
             matched = 1'b1;
             effect  = it.alt_effect[i];
             chosen  = it.alt_plain[i];
@@ -1743,7 +1770,7 @@ module mpsn_node_tb;
       if (it.converted) begin
         observe(p, 1'b0, oc);
       end
-      if (it.converted && it.hec_ok && !it.any) begin
+      if (it.converted && it.rewrite && !it.any) begin
         check(1'b0, $sformatf(
               "cycle %0d: output %032h for request %032h, payload %016h, expected %016h (%0d alternatives)",
               oc, p, it.raw, plain_of(p), it.alt_plain[0], it.n_alt));
@@ -2206,6 +2233,10 @@ module mpsn_node_tb;
       "hec_escape":       test_hec_escape();
       "reset_sync_retry": test_reset_sync_retry();
       "false_phase":      test_false_phase();
+      "hdr_twice":        test_hdr_twice();
+      "payload_twice":    test_payload_twice();
+      "lock_move":        test_lock_move();
+      "fresh_check":      test_fresh_check();
       default:   check(1'b0, {"unknown test ", test_name});
     endcase
 

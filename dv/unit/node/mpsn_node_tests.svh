@@ -1539,3 +1539,292 @@ task automatic test_false_phase();
   end
   finish_checks(1'b1);
 endtask
+
+// ===========================================================================
+// Errors on both sides of the node
+// ===========================================================================
+
+// The node's output for a request, found by its converted header whatever
+// its checks
+task automatic wait_output(hdr_t header, int mark, output obs_t o, output bit found);
+  int waited;
+  found  = 1'b0;
+  waited = 0;
+  while (!found && (waited < AnswerWait)) begin
+    for (int i = mark; i < observed.size(); i++) begin
+      if (!found && !observed[i].inserted && (observed[i].header == as_response(header))) begin
+        found = 1'b1;
+        o     = observed[i];
+      end
+    end
+    if (!found) begin
+      @(negedge clk);
+      waited++;
+    end
+  end
+endtask
+
+// Checks of the controller's receiver, from the testbench package
+function automatic bit passes_checks(pkt_bytes_t p, output plain_t plain);
+  hdr_t header;
+  bit   hec_ok;
+  bit   crc_ok;
+  mpsn_tb_pkg::tb_parse(p, header, plain, hec_ok, crc_ok);
+  return hec_ok && crc_ok;
+endfunction
+
+// A request corrupted before the node, then its response corrupted by the
+// same error after it. Neither packet may pass the receiver's checks, and
+// the instrument must not be touched.
+task automatic error_twice(string what, hdr_t h, word_t word0, word_t word1, int index,
+                           byte_t mask);
+  pkt_bytes_t sent;
+  pkt_bytes_t seen;
+  plain_t     plain;
+  obs_t       o;
+  bit         found;
+  int         mark;
+  int         accesses;
+  accesses = inst_accesses;
+  sent     = flip_byte(build(h, {word0, word1}), index, mask);
+  mark     = observed.size();
+  send(sent);
+  wait_output(hdr_of(sent), mark, o, found);
+  check(found, {what, ": request not converted"});
+  if (found) begin
+    check(!passes_checks(o.raw, plain), $sformatf("%s: response %032h passes its checks", what,
+                                                 o.raw));
+    seen = flip_byte(o.raw, index, mask);
+    check(!passes_checks(seen, plain), $sformatf(
+          "%s: byte %0d XOR %02h after the node gives %032h, which passes its checks (payload %016h)",
+          what, index, mask, seen, plain));
+  end
+  wait_cycles(200);
+  check(inst_accesses == accesses, {what, ": instrument accessed"});
+endtask
+
+// Header byte 3 XOR 10 before and after the node, for a write, a
+// compare-and-write and a read whose first payload byte reads as FINAL OK
+task automatic test_hdr_twice();
+  hdr_t    h;
+  word_t   record;
+  word_t   value;
+  word_t   word0;
+  word_t   word1;
+  word_t   data;
+  int      crc_before;
+  pkt_op_e ops[3] = '{PktWrite, PktCas, PktRead};
+  sync_host(0, 7'd20, 7'd0, record);
+  access("write 0123", 0, PktWrite, 16'h0123, 32'h8000_1111, '0, NodeOk, '0, 1'b1, h);
+  local_read(2, 16'h8006, value);
+  crc_before = int'(value);
+
+  foreach (ops[i]) begin
+    case (ops[i])
+      PktWrite: begin
+        word0 = 32'h8000_5A5A;
+        word1 = '0;
+        data  = '0;
+      end
+      PktCas: begin
+        word0 = inst_value('h123);
+        word1 = 32'h8000_2222;
+        data  = word0;
+      end
+      default: begin
+        word0 = '0;
+        word1 = '0;
+        data  = inst_value('h123);
+      end
+    endcase
+    value = inst_value('h123);
+    h = req_hdr(0, ops[i], 16'h0123, 1'b0, next_seq[0]);
+    next_seq[0]++;
+    error_twice($sformatf("op %0d, header byte 3", ops[i]), h, word0, word1, 3, 8'h10);
+    check(inst_value('h123) == value, $sformatf("op %0d: register 0123 changed", ops[i]));
+    expect_record($sformatf("op %0d: after the corrupted header", ops[i]), 0, 1'b1, 1'b1,
+                  h.seq - 7'd1);
+
+    // The retry is queued and ends with the right answer
+    h.retry = 1'b1;
+    h.tag   = h.tag + 4'd1;
+    expect_queued($sformatf("op %0d: retry", ops[i]), h, word0, word1, NodeOk, data, 1'b1);
+    wait_cycles(50);
+    case (ops[i])
+      PktWrite: check(writes_of('h123, word0) == 1, "write retry not applied once");
+      PktCas: check(inst_value('h123) == word1, "compare-and-write retry not applied");
+      default: ;
+    endcase
+  end
+  local_read(2, 16'h8006, value);
+  check(int'(value) == crc_before, $sformatf("CRC_ERRORS %0d after bad headers, %0d before",
+                                             value, crc_before));
+  finish_checks(1'b1);
+endtask
+
+// Payload byte 9 XOR e before and after the node, for a node-local write
+// answered in place and for a retry answered from the record
+task automatic test_payload_twice();
+  hdr_t  h;
+  obs_t  o;
+  word_t record;
+  word_t value;
+  word_t mask_before;
+  int    crc_before;
+  int    mark;
+  byte_t errors[3] = '{8'h01, 8'h21, 8'hFF};
+  sync_host(0, 7'd30, 7'd0, record);
+
+  foreach (errors[i]) begin
+    // Node-local write
+    local_read(2, 16'h8001, mask_before);
+    local_read(2, 16'h8006, value);
+    crc_before = int'(value);
+    h = req_hdr(0, PktWrite, 16'h8001, 1'b0, next_seq[0]);
+    next_seq[0]++;
+    error_twice($sformatf("GROUP_MASK write, payload byte 9 XOR %02h", errors[i]), h,
+                32'h0000_0F00 + i, '0, 9, errors[i]);
+    local_read(2, 16'h8001, value);
+    check(value == mask_before, $sformatf("GROUP_MASK %08h after a corrupted write, was %08h",
+                                          value, mask_before));
+    local_read(2, 16'h8006, value);
+    check(int'(value) == crc_before + 1, $sformatf("CRC_ERRORS %0d, expected %0d", value,
+                                                   crc_before + 1));
+    expect_record("after the corrupted node-local write", 0, 1'b1, i != 0, h.seq - 7'd1);
+
+    h.retry = 1'b1;
+    h.tag   = h.tag + 4'd1;
+    mark    = observed.size();
+    send_logged(h, 32'h0000_0F00 + i, '0);
+    expect_answer("retry of the GROUP_MASK write", h, mark, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+    local_read(2, 16'h8001, value);
+    check(value == 32'h0000_0F00 + i, $sformatf("GROUP_MASK %08h after the retry", value));
+
+    // Retry answered from the record
+    access("write 0140", 0, PktWrite, 16'h0140, 32'h0140_0000 + i, '0, NodeOk, '0, 1'b1, h);
+    h.retry = 1'b1;
+    h.tag   = h.tag + 4'd1;
+    error_twice($sformatf("retry from the record, payload byte 9 XOR %02h", errors[i]), h,
+                32'h0140_0000 + i, '0, 9, errors[i]);
+    expect_record("after the corrupted retry", 0, 1'b1, 1'b1, h.seq);
+    check(writes_of('h140, 32'h0140_0000 + i) == 1, "write 0140 not applied once");
+
+    h.tag = h.tag + 4'd1;
+    mark  = observed.size();
+    send_logged(h, 32'h0140_0000 + i, '0);
+    expect_answer("second retry of write 0140", h, mark, 1'b1, NodeOk, 1'b1, '0, 1'b1, o);
+    wait_cycles(50);
+    check(writes_of('h140, 32'h0140_0000 + i) == 1, "write 0140 applied again by a retry");
+  end
+  finish_checks(1'b1);
+endtask
+
+// The lock moves away at byte 2 of a request converted at byte 0. Two bad
+// headers at the locked phase come first, and with DELTA at 1 a header
+// that ends at the request's byte 0 takes the lock.
+task automatic test_lock_move();
+  hdr_t        h;
+  obs_t        o;
+  word_t       record;
+  pkt_bytes_t  request;
+  pkt_bytes_t  bad;
+  pkt_bytes_t  seen;
+  plain_t      plain;
+  logic [39:0] decoy;
+  bit          found;
+  int          mark;
+  int          accesses;
+  int          rest;
+  sync_host(0, 7'd40, 7'd0, record);
+  access("DELIN delta 1", 2, PktWrite, 16'h8002, 32'h0000_0107, '0, NodeOk, '0, 1'b1, h);
+  access("write 0150", 0, PktWrite, 16'h0150, 32'h0150_0000, '0, NodeOk, '0, 1'b1, h);
+  wait_cycles(300);
+
+  h = req_hdr(0, PktWrite, 16'h0150, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  request = build(h, {32'h8000_0150, 32'h0});
+  decoy   = 40'hA5_0000_0000;
+  for (int x = 0; x < 256; x++) begin
+    if (hec_calc({decoy[39:8], 8'(x)}) == byte_of(request, 0)) begin
+      decoy[7:0] = 8'(x);
+    end
+  end
+  check(hec_calc(decoy) == byte_of(request, 0), "no decoy header found");
+  bad = flip_byte(IdlePkt, 5, 8'h01);
+
+  drain_queued(rest);
+  send(bad);
+  bad[39:0] = decoy;
+  send(bad);
+  accesses = inst_accesses;
+  mark     = observed.size();
+  send(request);
+  for (int i = 0; i < 6; i++) begin
+    send(IdlePkt);
+  end
+  wait_output(h, mark, o, found);
+  check(found, "lock move: request not converted");
+  if (found) begin
+    check(!passes_checks(o.raw, plain), $sformatf("lock move: response %032h passes its checks",
+                                                 o.raw));
+    seen = flip_byte(o.raw, 5, 8'h5F);
+    check(!passes_checks(seen, plain), $sformatf(
+          "lock move: HEC XOR 5F after the node gives %032h, which passes its checks", seen));
+    check((o.raw[127:80] == convert_header(request) >> 80) && (o.raw[79:16] == request[79:16]),
+          $sformatf("lock move: output %032h is not the request converted in full", o.raw));
+  end
+  wait_cycles(300);
+  check(dl_state[0] == DelinSync, "lock move: input model not back in SYNC");
+  check(inst_accesses == accesses, "lock move: instrument accessed");
+  expect_record("lock move: record", 0, 1'b1, 1'b1, h.seq - 7'd1);
+
+  h.retry = 1'b1;
+  h.tag   = h.tag + 4'd1;
+  expect_queued("lock move: retry", h, 32'h8000_0150, '0, NodeOk, '0, 1'b1);
+  wait_cycles(50);
+  check(writes_of('h150, 32'h8000_0150) == 1, "lock move: retry not applied once");
+  access("DELIN default", 2, PktWrite, 16'h8002, 32'h0000_0607, '0, NodeOk, '0, 1'b1, h);
+  finish_checks(1'b1);
+endtask
+
+// Every conversion with good checks, and every insertion, carries the
+// CRC-16 of the bytes seen
+task automatic test_fresh_check();
+  hdr_t        h;
+  word_t       record;
+  logic [39:0] header;
+  int          mark;
+  int          converted;
+  int          inserted;
+  logic [15:0] expected;
+  sync_host(0, 7'd50, 7'd0, record);
+  sync_host(1, 7'd60, 7'd0, record);
+  mark = observed.size();
+  access("write 0160", 0, PktWrite, 16'h0160, 32'h0160_0001, '0, NodeOk, '0, 1'b1, h);
+  access("read 0160", 1, PktRead, 16'h0160, '0, '0, NodeOk, 32'h0160_0001, 1'b1, h);
+  access("cas 0160", 0, PktCas, 16'h0160, 32'h0160_0001, 32'h0160_0002, NodeOk, 32'h0160_0001,
+         1'b1, h);
+  access("NODE_INFO", 1, PktRead, 16'h8000, '0, '0, NodeOk, {16'h0, 8'd1, 2'b00, NodeId}, 1'b1, h);
+  access("GROUP_MASK cas", 0, PktCas, 16'h8001, 32'h0, 32'h3, NodeOk, 32'h0, 1'b1, h);
+  access("missing", 1, PktWrite, 16'h8020, 32'h1, '0, NodeBadReg, '0, 1'b1, h);
+  converted = 0;
+  inserted  = 0;
+  for (int i = mark; i < observed.size(); i++) begin
+    header   = observed[i].raw[127:88];
+    expected = mpsn_tb_pkg::tb_crc16_pay(mpsn_tb_pkg::tb_crc16_seed(header),
+                                         observed[i].raw[79:16]);
+    check(observed[i].raw[15:0] == expected, $sformatf(
+          "packet %032h: check bytes %04h, CRC-16 of the bytes seen %04h", observed[i].raw,
+          observed[i].raw[15:0], expected));
+    check(mpsn_tb_pkg::tb_hec_ok(observed[i].raw), $sformatf("packet %032h: HEC bad",
+                                                            observed[i].raw));
+    if (observed[i].inserted) begin
+      inserted++;
+    end else begin
+      converted++;
+    end
+  end
+  check(converted == 6, $sformatf("%0d conversions seen, expected 6", converted));
+  check(inserted == 4, $sformatf("%0d insertions seen, expected 4", inserted));
+  finish_checks(1'b1);
+endtask

@@ -208,12 +208,12 @@ module mpsn_node_gl_tb;
     h2 = make_hdr(KindRequest, 6'd5, 4'd3, 2'd0, PktWrite, 1'b0, 7'd5, 16'h0010);
     h7 = make_hdr(KindRequest, 6'd9, 4'd0, 2'd0, PktCas, 1'b0, 7'd33, 16'h0042);
     check(make_pkt('0, '0) == IdlePkt, "vector V1");
-    check(make_pkt(h2, {32'h12345678, 32'h0}) == 128'h45310500107F83F33675E1E9542C5D8E,
+    check(make_pkt(h2, {32'h12345678, 32'h0}) == 128'h45310500107F929BC4E71FF860D6EB3B,
           "vector V2");
-    check(make_pkt(as_response(h2), '0) == 128'h85310500102091C7600DE1E9542C9509, "vector V3");
+    check(make_pkt(as_response(h2), '0) == 128'h853105001020B3178505199A8074C6D5, "vector V3");
     check(make_pkt(as_response(h2), rsp_plain(NodeOk, 1'b0, '0)
-          ) == 128'h85310500102011C7600DE1E9542C6888, "vector V4");
-    check(make_pkt(h7, {32'h10, 32'h11}) == 128'h49022100422B8D687E95A00A21269C26, "vector V7");
+          ) == 128'h85310500102033178505199A80743B54, "vector V4");
+    check(make_pkt(h7, {32'h10, 32'h11}) == 128'h49022100422B9C008C075E1B15DC2A93, "vector V7");
   endtask
 
   // ===========================================================================

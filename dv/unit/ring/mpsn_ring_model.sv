@@ -449,9 +449,12 @@ module mpsn_ring_model
       end else if (crc_good) begin
         bits = serve(hdr, wire_payload ^ scramble_key(seed));
       end else begin
-        // kind flipped and HEC corrected, payload and CRC-16 passed unchanged
+        // Kind flipped and HEC corrected, payload passed unchanged, and
+        // fresh check bytes marked because the conversion is not verified
         bits[8*PktBytes-1-:2] = KindResponse;
         bits[8*(PktBytes-HdrBytes)-1-:8] ^= HecKindFix;
+        hdr = bits[8*PktBytes-1-:8*HdrBytes];
+        bits[15:0] = crc16_payload(crc16_hdr(hdr), wire_payload) ^ CrcFailMark;
       end
     end
 

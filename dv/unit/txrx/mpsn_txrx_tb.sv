@@ -87,21 +87,98 @@ module mpsn_txrx_tb;
   // Packet rules
   // ===========================================================================
 
+  // The checks are computed here bit by bit from the packet format, apart
+  // from the package functions that the receiver uses
+  function automatic logic [15:0] ref_crc16(logic [15:0] crc, byte_t data);
+    for (int i = 7; i >= 0; i--) begin
+      crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ data[i]) ? 16'h1021 : 16'h0000);
+    end
+    return crc;
+  endfunction
+
+  function automatic byte_t ref_hec(logic [39:0] hdr);
+    byte_t r;
+    r = 8'h00;
+    for (int i = 39; i >= 0; i--) begin
+      r = {r[6:0], 1'b0} ^ ((r[7] ^ hdr[i]) ? 8'h07 : 8'h00);
+    end
+    return r ^ 8'h55;
+  endfunction
+
+  // Header part of the CRC-16, kind bits included
+  function automatic logic [15:0] ref_hdr_crc(logic [39:0] hdr);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int i = 4; i >= 0; i--) crc = ref_crc16(crc, hdr[8*i+:8]);
+    return crc;
+  endfunction
+
+  function automatic logic [63:0] ref_key(logic [15:0] seed);
+    logic [63:0] key;
+    for (int i = 63; i >= 0; i--) begin
+      key[i] = seed[15];
+      seed   = {seed[14:0], seed[15] ^ seed[13] ^ seed[12] ^ seed[10]};
+    end
+    return key;
+  endfunction
+
+  function automatic logic [15:0] ref_payload_crc(logic [15:0] seed, logic [63:0] wire_payload);
+    for (int i = 7; i >= 0; i--) seed = ref_crc16(seed, wire_payload[8*i+:8]);
+    return seed;
+  endfunction
+
   function automatic pkt_bits_t build(hdr_t hdr, logic [63:0] plain);
     logic [15:0] seed;
     logic [63:0] wire_payload;
-    seed = crc16_hdr(hdr);
-    wire_payload = plain ^ scramble_key(seed);
-    return {hdr, hec_of(hdr), wire_payload, crc16_payload(seed, wire_payload)};
+    seed = ref_hdr_crc(hdr);
+    wire_payload = plain ^ ref_key(seed);
+    return {hdr, ref_hec(hdr), wire_payload, ref_payload_crc(seed, wire_payload)};
+  endfunction
+
+  function automatic bit checks_good(pkt_bits_t p);
+    logic [15:0] seed;
+    seed = ref_hdr_crc(p[127:88]);
+    return (p[87:80] == ref_hec(p[127:88])) && (p[15:0] == ref_payload_crc(seed, p[79:16]));
   endfunction
 
   function automatic bit parse(pkt_bits_t p, output hdr_t hdr, output logic [63:0] plain);
-    logic [15:0] seed;
     hdr   = p[127:88];
-    seed  = crc16_hdr(hdr);
-    plain = p[79:16] ^ scramble_key(seed);
-    return (p[87:80] == hec_of(hdr)) && (p[15:0] == crc16_payload(seed, p[79:16]));
+    plain = p[79:16] ^ ref_key(ref_hdr_crc(hdr));
+    return checks_good(p);
   endfunction
+
+  // Worked vectors of the packet format in wire order. V1 and V2 are rebuilt
+  // whole, V3 to V7 must check good, and V8, which is marked, must fail.
+  localparam pkt_bits_t VectorIdle = 128'h00000000_0055110C_FCC7710F_1CA8A43F;
+  localparam pkt_bits_t VectorWrite = 128'h45310500_107F929B_C4E71FF8_60D6EB3B;
+  localparam pkt_bits_t VectorGood[5] = '{
+      128'h85310500_1020B317_8505199A_8074C6D5,
+      128'h85310500_10203317_8505199A_80743B54,
+      128'hBFF4FF80_00625B8C_D2A14027_F488F00F,
+      128'hC2790901_239C6E94_D9257304_47BF00B3,
+      128'h49022100_422B9C00_8C075E1B_15DC2A93
+  };
+  localparam pkt_bits_t VectorMarked = 128'h85310510_1020929B_C4E71FF8_60D6CA1E;
+
+  task automatic check_model();
+    hdr_t        h;
+    logic [63:0] plain;
+    h      = '0;
+    h.kind = KindRequest;
+    h.node = node_t'(5);
+    h.tag  = tag_t'(3);
+    h.op   = PktWrite;
+    h.seq  = seq_t'(5);
+    h.addr = reg_addr_t'(16'h0010);
+    if (build('0, '0) != VectorIdle) fail("model differs from vector V1");
+    if (build(h, 64'h12345678_00000000) != VectorWrite) fail("model differs from vector V2");
+    foreach (VectorGood[i]) begin
+      if (!checks_good(VectorGood[i])) fail($sformatf("model fails vector V%0d", i + 3));
+    end
+    if (checks_good(VectorMarked)) fail("model passes the marked vector V8");
+    void'(parse(VectorGood[1], h, plain));
+    if (plain[63:56] != 8'h80) fail("model reads vector V4 as other than FINAL OK");
+  endtask
 
   function automatic logic [63:0] final_payload(word_t data);
     rsp_payload_t r;
@@ -277,6 +354,8 @@ module mpsn_txrx_tb;
   int               corrupted;
   bit               escape_on;
   int               escaped;
+  bit               kind_swap_on;
+  int               kind_swapped;
 
   // Transaction id of each tag as the ring sees it
   int               ring_id       [NumTags];
@@ -361,10 +440,10 @@ module mpsn_txrx_tb;
     sent = p;
 
     // The HEC generator shifted inside header and HEC passes the HEC, and
-    // only the CRC-16 over the header can catch it. Kind bits are left alone.
+    // only the CRC-16 over the header, kind bits included, can catch it
     if (escape_on && traffic_on && keep_copy && $urandom_range(0, 5) == 0) begin
-      sent[127:80] ^= 48'h107 << $urandom_range(0, 37);
-      if (sent[87:80] != hec_of(sent[127:88])) fail("escape pattern broke the HEC");
+      sent[127:80] ^= 48'h107 << $urandom_range(0, 39);
+      if (sent[87:80] != ref_hec(sent[127:88])) fail("escape pattern broke the HEC");
       pay_hit = 1;
       escaped++;
       insert_q.push_back(p);
@@ -377,6 +456,26 @@ module mpsn_txrx_tb;
       if (keep_copy) insert_q.push_back(p);
     end
     classify(sent, hdr_hit, pay_hit);
+    for (int i = 0; i < PktBytes; i++) out_q.push_back(sent[8*(PktBytes-i)-1-:8]);
+  endfunction
+
+  // A request turned into a response with its request check bytes kept, as
+  // a node would send it that flipped the kind and fixed only the HEC. The
+  // CRC-16 over the kind bits must reject it.
+  function automatic void emit_request_as_response(pkt_bits_t p);
+    pkt_bits_t sent;
+    hdr_t      request_hdr;
+    hdr_t      response_hdr;
+    sent = p;
+    sent[127:126] ^= 2'b11;
+    sent[87:80] ^= 8'h5F;
+    request_hdr  = p[127:88];
+    response_hdr = sent[127:88];
+    if (!checks_good(p) || request_hdr.kind != KindRequest) fail("no good request to turn");
+    if (response_hdr.kind != KindResponse) fail("kind flip did not give a response");
+    if (sent[87:80] != ref_hec(response_hdr)) fail("request as response has a bad HEC");
+    kind_swapped++;
+    classify(sent, 0, 1);
     for (int i = 0; i < PktBytes; i++) out_q.push_back(sent[8*(PktBytes-i)-1-:8]);
   endfunction
 
@@ -437,7 +536,10 @@ module mpsn_txrx_tb;
           chosen_data[mirror[t].id] = data;
           h.kind = KindResponse;
           rsp = build(h, final_payload(data));
-          if ($urandom_range(0, 4) == 0) begin
+          if (kind_swap_on && $urandom_range(0, 3) == 0) begin
+            emit_request_as_response(p);
+            insert_q.push_back(rsp);
+          end else if ($urandom_range(0, 4) == 0) begin
             // Answered PENDING now, FINAL later in an idle slot
             emit(build(h, '0), 0);
             insert_q.push_back(rsp);
@@ -501,7 +603,7 @@ module mpsn_txrx_tb;
   task automatic ring_byte(byte_t b);
     if (!ring_locked) begin
       hunt_window = {hunt_window[39:0], b};
-      if (hunt_window[7:0] == hec_of(hunt_window[47:8]) && hunt_window[47:8] == '0) begin
+      if (hunt_window[7:0] == ref_hec(hunt_window[47:8]) && hunt_window[47:8] == '0) begin
         ring_locked = 1;
         ring_pos = 6;
         ring_pkt = '0;
@@ -737,6 +839,8 @@ module mpsn_txrx_tb;
     corrupted = 0;
     escaped = 0;
     escape_on = $test$plusargs("HEC_ESCAPE");
+    kind_swap_on = $test$plusargs("KIND_SWAP");
+    kind_swapped = 0;
     flush_at = 0;
     foreach (tags[t]) tags[t].waiting = 0;
     foreach (mirror[t]) mirror[t].waiting = 0;
@@ -746,6 +850,7 @@ module mpsn_txrx_tb;
     pkt = '0;
     flush = 1'b0;
     rx_data = '0;
+    check_model();
 
     if ($test$plusargs("FALSE_PHASE")) begin
       run_false_phase();
@@ -826,6 +931,10 @@ module mpsn_txrx_tb;
     $display("NOTE    bad headers %0d, bad payloads %0d, headers past the HEC %0d", model_hec_bad,
              model_crc_bad, escaped);
     if (escape_on && escaped < 20) fail($sformatf("only %0d headers corrupted past the HEC", escaped));
+    if (kind_swap_on) begin
+      $display("NOTE    requests sent as responses %0d", kind_swapped);
+      if (kind_swapped < 20) fail($sformatf("only %0d requests sent as responses", kind_swapped));
+    end
     if (flush_engine > 1) fail("flush shorter than FLUSH_LEN");
     if (created != Transactions || completed != created) fail("not every transaction completed");
     if (model_hec_bad == 0 || model_crc_bad == 0 || model_stale == 0)
