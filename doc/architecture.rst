@@ -203,10 +203,12 @@ TAP restores its own ticket when the completion arrives. A session bit
 carried with each request lets the TAP discard the completions of requests
 sent before a TAP reset.
 
-Each ring controller reports at most one fault record a cycle, built from
-registered engine, recovery and receiver events, and the fault log writes up
-to four records a cycle into its 32-entry FIFO, so a burst on all four rings
-fills it in eight cycles.
+Each ring controller passes the fault records of a cycle, one from each
+source, through a register to its own staging queue of eight records in the
+fault log. A record takes the place given by its cause number, so records of
+one cycle enter together in cause order. Every cycle the oldest record of
+each queue moves to the 32-entry FIFO, up to four a cycle in ring order, so
+a burst on all four rings fills the FIFO in eight cycles.
 
 The sequencer reads its list RAM one entry ahead into a three-slot prefetch,
 so it can issue one entry per cycle. A completion entry is reserved at

@@ -849,12 +849,18 @@ The ring counters ``COUNT[r][k]`` are, by index k: 0 bad HEC in SYNC, 1 bad
 CRC-16, 2 stale response, 3 duplicate response, 4 unserved request, 5
 retransmission, 6 phase timeout, 7 loss of SYNC.
 
-The fault log keeps the last 32 fault records in a FIFO read through
-``FAULT_HEAD``, whose read pops the record it returns. Each ring reports at
-most one record a cycle, and the record causes are listed below. A record
-that finds the FIFO full, or that meets another record of its ring in the
-same cycle, is lost and counted in ``FAULT_OVERFLOW``. ``IRQ_STATUS[8]`` is
-set when a record is written and ``IRQ_STATUS[9]`` when one is lost.
+The fault log keeps 32 fault records in a FIFO read through
+``FAULT_HEAD``, whose read pops the record it returns. Each ring has a
+staging queue of eight records in front of the FIFO. Records of one ring
+that arise in one cycle, up to one of each source (deadline scan, answer,
+failed mark, ring down, loss of SYNC), enter its staging queue together in
+the order of their cause numbers. Every cycle the oldest record of each
+staging queue moves to the FIFO, the rings in order 0 to 3, and its place
+in the staging queue is free for records of the same cycle. A record is lost
+and counted in ``FAULT_OVERFLOW`` only when its staging queue has no room
+for it or when it finds the FIFO full as it moves. ``IRQ_STATUS[8]`` is set
+when a record is written to the FIFO and ``IRQ_STATUS[9]`` when one is
+lost. The record causes are listed below.
 
 =====  ====================  =======================================  =============
 Cause  Name                  Event                                    Node and tag
@@ -870,10 +876,9 @@ Cause  Name                  Event                                    Node and t
                              ``INST_RESET``                           both
 =====  ====================  =======================================  =============
 
-Where a ring has two records in one cycle, the lower cause number is kept.
-Records of one cycle are written in ring order, and a read of ``FAULT_HEAD``
-in the same cycle makes no room for them. A broadcast acknowledgement with a
-code other than ``OK`` gives the ``PARTIAL`` record of its broadcast only.
+A read of ``FAULT_HEAD`` in the cycle records move makes no room for them.
+A broadcast acknowledgement with a code other than ``OK`` gives the
+``PARTIAL`` record of its broadcast only.
 
 Reading ``CPL_HEAD`` when the head entry has no data pops it. When data
 follows, the entry stays until ``CPL_DATA`` is read, which pops it. Reading

@@ -1,5 +1,5 @@
 // =============================================================================
-// mpsn_error_log.sv : fault-record FIFO and overflow counter
+// mpsn_error_log.sv : fault-record staging queues, FIFO and overflow count
 // =============================================================================
 
 `include "mpsn_assert.svh"
@@ -20,23 +20,142 @@ module mpsn_error_log
 );
 
   localparam logic [FaultLevelW-1:0] Depth = FaultLevelW'(FaultDepth);
+  localparam logic [StageLevelW-1:0] StageFull = StageLevelW'(StageDepth);
   localparam logic [OverflowW-1:0] OverflowMax = '1;
+
+  // ===========================================================================
+  // Staging queues
+  // ===========================================================================
+
+  logic       [NumRings-1:0]                   move;
+  fault_rec_t [NumRings-1:0]                   move_rec;
+  logic       [NumRings-1:0][FaultSources-1:0] enter;
+  logic       [NumRings-1:0][     SourceW-1:0] stage_lost;
+
+  for (genvar r = 0; r < NumRings; r++) begin : g_stage
+    logic       [ StageLevelW-1:0]                stage_level_q;
+    logic       [   StagePtrW-1:0]                stage_wr_q;
+    logic       [   StagePtrW-1:0]                stage_rd_q;
+    fault_rec_t [  StageDepth-1:0]                stage_q;
+    logic       [FaultSources-1:0][StagePtrW-1:0] rank;
+    logic       [ StageLevelW-1:0]                stage_room;
+    logic       [     SourceW-1:0]                entered;
+    logic       [     SourceW-1:0]                offered;
+
+    // Place of each record among those of its cycle, by cause and then by
+    // source. The place is unique, so the slots written never collide.
+    always_comb begin
+      for (int s = 0; s < FaultSources; s++) begin
+        rank[s] = '0;
+        for (int t = 0; t < FaultSources; t++) begin
+          if (t != s && fault_i[r].valid[t]) begin
+            if ((t < s) ? (fault_i[r].rec[t].cause <= fault_i[r].rec[s].cause)
+                        : (fault_i[r].rec[t].cause < fault_i[r].rec[s].cause)) begin
+              rank[s] = rank[s] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // The oldest record leaves every cycle, and its place is free for the
+    // records that arrive in the same cycle
+    assign move[r]     = stage_level_q != '0;
+    assign move_rec[r] = stage_q[stage_rd_q];
+    assign stage_room  = StageFull - stage_level_q + StageLevelW'(move[r]);
+
+    always_comb begin
+      entered       = '0;
+      offered       = '0;
+      stage_lost[r] = '0;
+      for (int s = 0; s < FaultSources; s++) begin
+        enter[r][s]   = fault_i[r].valid[s] && (StageLevelW'(rank[s]) < stage_room);
+        entered       = entered + SourceW'(enter[r][s]);
+        offered       = offered + SourceW'(fault_i[r].valid[s]);
+        stage_lost[r] = stage_lost[r] + SourceW'(fault_i[r].valid[s] && !enter[r][s]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_q <= '0;
+      end else begin
+        for (int e = 0; e < StageDepth; e++) begin
+          for (int s = 0; s < FaultSources; s++) begin
+            if (enter[r][s] && (stage_wr_q + rank[s] == StagePtrW'(e))) begin
+              stage_q[e] <= fault_i[r].rec[s];
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_level_q <= '0;
+        stage_wr_q <= '0;
+        stage_rd_q <= '0;
+      end else begin
+        stage_level_q <= stage_level_q - StageLevelW'(move[r]) + StageLevelW'(entered);
+        stage_wr_q <= stage_wr_q + entered;
+        stage_rd_q <= stage_rd_q + StagePtrW'(move[r]);
+      end
+    end
+
+    // Staging checks
+    logic [StagePtrW-1:0] stage_gap;
+
+    assign stage_gap = stage_wr_q - stage_rd_q;
+
+    `MPSN_ASSERT(StageLevelInRange, stage_level_q <= StageFull, clk_i, rst_ni)
+    `MPSN_ASSERT(StagePointersMatchLevel, stage_gap == stage_level_q[StagePtrW-1:0], clk_i, rst_ni)
+    `MPSN_ASSERT(StageEveryRecordCounted, offered == entered + stage_lost[r], clk_i, rst_ni)
+    `MPSN_ASSERT(StageLostOnlyWhenFull,
+                 stage_lost[r] != '0 |-> stage_level_q - StageLevelW'(move[r]) + StageLevelW'(entered)
+                 == StageFull,
+                 clk_i, rst_ni)
+    `MPSN_ASSERT(StageOneMovePerCycle, stage_rd_q == $past(stage_rd_q) + StagePtrW'($past(
+                 stage_level_q) != '0), clk_i, rst_ni)
+    `MPSN_ASSERT(StageMovesWhenHeld, stage_level_q != '0 |-> move[r], clk_i, rst_ni)
+
+    for (genvar s = 0; s < FaultSources; s++) begin : g_source
+      `MPSN_ASSERT(
+          CauseNamed,
+          fault_i[r].valid[s] |-> fault_i[r].rec[s].cause inside {[FaultTimeout : FaultBridge]},
+          clk_i, rst_ni)
+      for (genvar t = 0; t < FaultSources; t++) begin : g_pair
+        if (s != t) begin : g_other
+          `MPSN_ASSERT(OrderKept,
+                       fault_i[r].valid[s] && fault_i[r].valid[t] &&
+                       (fault_i[r].rec[s].cause < fault_i[r].rec[t].cause) |->
+                       rank[s] < rank[t],
+                       clk_i, rst_ni)
+          `MPSN_ASSERT(PlacesDistinct,
+                       fault_i[r].valid[s] && fault_i[r].valid[t] |-> rank[s] != rank[t], clk_i,
+                       rst_ni)
+          `MPSN_ASSERT(LostAfterEntered,
+                       enter[r][s] && fault_i[r].valid[t] && (rank[t] < rank[s]) |-> enter[r][t],
+                       clk_i, rst_ni)
+        end
+      end
+    end
+    `MPSN_ASSERT_KNOWN(SourceValidKnown, fault_i[r].valid, clk_i, rst_ni)
+  end
 
   // ===========================================================================
   // Merge
   // ===========================================================================
 
-  // Every record of a cycle that fits is written, in ring order, so a burst
-  // on all four rings is lost only once the FIFO is full.
+  // The moving records are written in ring order. A pop of the same cycle
+  // frees no place for them, so the head path stays off the write path.
   logic [FaultLevelW-1:0]                level_q;
   logic [  FaultPtrW-1:0]                wr_ptr_q;
   logic [  FaultPtrW-1:0]                rd_ptr_q;
   logic [FaultLevelW-1:0]                room;
-  logic [   NumRings-1:0]                offered;
   logic [   NumRings-1:0]                accept;
   logic [   NumRings-1:0][FaultPtrW-1:0] slot;
   logic [FaultLevelW-1:0]                written;
-  logic [      LostW-1:0]                dropped;
+  logic [      LostW-1:0]                staged_lost;
   logic [      LostW-1:0]                refused;
   logic [      LostW-1:0]                lost;
 
@@ -44,22 +163,21 @@ module mpsn_error_log
 
   always_comb begin
     logic [FaultLevelW-1:0] preceding;
-    preceding = '0;
-    written   = '0;
-    dropped   = '0;
-    refused   = '0;
+    preceding   = '0;
+    written     = '0;
+    staged_lost = '0;
+    refused     = '0;
     for (int r = 0; r < NumRings; r++) begin
-      offered[r] = fault_i[r].valid;
-      accept[r]  = offered[r] && (preceding < room);
-      slot[r]    = wr_ptr_q + preceding[FaultPtrW-1:0];
-      preceding  = preceding + FaultLevelW'(offered[r]);
-      written    = written + FaultLevelW'(accept[r]);
-      dropped    = dropped + LostW'(fault_i[r].dropped);
-      refused    = refused + LostW'(offered[r] && !accept[r]);
+      accept[r]   = move[r] && (preceding < room);
+      slot[r]     = wr_ptr_q + preceding[FaultPtrW-1:0];
+      preceding   = preceding + FaultLevelW'(move[r]);
+      written     = written + FaultLevelW'(accept[r]);
+      staged_lost = staged_lost + LostW'(stage_lost[r]);
+      refused     = refused + LostW'(move[r] && !accept[r]);
     end
   end
 
-  assign lost = dropped + refused;
+  assign lost = staged_lost + refused;
 
   // ===========================================================================
   // Storage
@@ -78,7 +196,7 @@ module mpsn_error_log
         for (int r = 0; r < NumRings; r++) begin
           if (accept[r] && (slot[r] == FaultPtrW'(e))) begin
             entry_q[e].ring <= ring_t'(r);
-            entry_q[e].rec  <= fault_i[r].rec;
+            entry_q[e].rec  <= move_rec[r];
           end
         end
       end
@@ -154,15 +272,15 @@ module mpsn_error_log
   // Assertions
   // ===========================================================================
 
-  logic [LostW-1:0] offered_count;
+  logic [    LostW-1:0] moved;
   logic [FaultPtrW-1:0] pointer_gap;
 
   assign pointer_gap = wr_ptr_q - rd_ptr_q;
 
   always_comb begin
-    offered_count = '0;
+    moved = '0;
     for (int r = 0; r < NumRings; r++) begin
-      offered_count = offered_count + LostW'(offered[r]) + LostW'(fault_i[r].dropped);
+      moved = moved + LostW'(move[r]);
     end
   end
 
@@ -171,22 +289,14 @@ module mpsn_error_log
   `MPSN_ASSERT(NoPushWhenFull, level_q == Depth |-> accept == '0, clk_i, rst_ni)
   `MPSN_ASSERT(PushWithinRoom, level_q + written <= Depth, clk_i, rst_ni)
   `MPSN_ASSERT(NoPopWhenEmpty, level_q == '0 |-> !pop, clk_i, rst_ni)
-  `MPSN_ASSERT(WrittenOrCounted, offered_count == LostW'(written) + lost, clk_i, rst_ni)
+  `MPSN_ASSERT(MovedWrittenOrCounted, moved == LostW'(written) + refused, clk_i, rst_ni)
   `MPSN_ASSERT(RefusedOnlyWhenFull, refused != '0 |-> level_q + written == Depth, clk_i, rst_ni)
-  `MPSN_ASSERT(AcceptInRingOrder, (accept & ~offered) == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(AcceptOnlyMoved, (accept & ~move) == '0, clk_i, rst_ni)
   `MPSN_ASSERT(
       OverflowCounts,
       !overflow_read_i && (overflow_sum <= (OverflowW + 1)'(OverflowMax)) |=> overflow_q == $past
       (overflow_sum[OverflowW-1:0]), clk_i, rst_ni)
-
-  for (genvar r = 0; r < NumRings; r++) begin : g_ring_checks
-    `MPSN_ASSERT(DroppedOnlyWithRecord, fault_i[r].dropped != '0 |-> fault_i[r].valid, clk_i,
-                 rst_ni)
-    `MPSN_ASSERT(CauseNamed,
-                 fault_i[r].valid |-> fault_i[r].rec.cause inside {[FaultTimeout : FaultBridge]},
-                 clk_i, rst_ni)
-  end
-  `MPSN_ASSERT_KNOWN(FaultValidKnown, offered, clk_i, rst_ni)
+  `MPSN_ASSERT(LossRaisesCause, lost != '0 |=> lost_o, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(PopKnown, pop_i, clk_i, rst_ni)
 
 endmodule

@@ -15,10 +15,21 @@ package mpsn_fault_pkg;
   localparam int unsigned FaultLevelW = FaultPtrW + 1;
   localparam int unsigned OverflowW = 16;
   localparam int unsigned FaultSources = 5;
-  localparam int unsigned DroppedW = $clog2(FaultSources);
+  localparam int unsigned SourceW = $clog2(FaultSources + 1);
+  localparam int unsigned StageDepth = 8;
+  localparam int unsigned StagePtrW = $clog2(StageDepth);
+  localparam int unsigned StageLevelW = StagePtrW + 1;
 
-  // Lost in one cycle: the records dropped on every ring plus those refused
-  localparam int unsigned LostW = $clog2(NumRings * FaultSources + 1);
+  // Lost in one cycle: every record of every ring at its staging queue, and
+  // every moving record at the FIFO
+  localparam int unsigned LostW = $clog2(NumRings * (FaultSources + 1) + 1);
+
+  // Sources of one ring
+  localparam int unsigned SourceDeadline = 0;
+  localparam int unsigned SourceAnswer = 1;
+  localparam int unsigned SourceFailed = 2;
+  localparam int unsigned SourceDown = 3;
+  localparam int unsigned SourceSync = 4;
 
   // ===========================================================================
   // Records
@@ -42,12 +53,10 @@ package mpsn_fault_pkg;
     tag_t         tag;
   } fault_rec_t;
 
-  // One record of a ring, with the count of its records that met it in the
-  // same cycle and were dropped
+  // Records of one ring in one cycle, one place a source
   typedef struct packed {
-    logic                valid;
-    logic [DroppedW-1:0] dropped;
-    fault_rec_t          rec;
+    logic [FaultSources-1:0]       valid;
+    fault_rec_t [FaultSources-1:0] rec;
   } ring_fault_t;
 
   typedef struct packed {

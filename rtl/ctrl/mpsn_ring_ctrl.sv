@@ -225,14 +225,14 @@ module mpsn_ring_ctrl
   // Fault records
   // ===========================================================================
 
-  logic        [    NumNodes-1:0] failed_seen_q;
-  logic                           down_seen_q;
-  logic        [    NumNodes-1:0] failed_new;
-  node_t                          failed_node;
-  logic        [FaultSources-1:0] source_valid;
-  fault_rec_t  [FaultSources-1:0] source;
-  ring_fault_t                    fault_d;
-  ring_fault_t                    fault_q;
+  // Every source keeps its own place, so records of one cycle all reach the
+  // staging queue of the error log
+  logic        [NumNodes-1:0] failed_seen_q;
+  logic                       down_seen_q;
+  logic        [NumNodes-1:0] failed_new;
+  node_t                      failed_node;
+  ring_fault_t                fault_d;
+  ring_fault_t                fault_q;
 
   assign failed_new = failed & ~failed_seen_q;
 
@@ -246,33 +246,16 @@ module mpsn_ring_ctrl
   end
 
   always_comb begin
-    source_valid[0] = engine_fault.deadline_valid;
-    source[0]       = engine_fault.deadline;
-    source_valid[1] = engine_fault.answer_valid;
-    source[1]       = engine_fault.answer;
-    source_valid[2] = |failed_new;
-    source[2]       = '{cause: FaultNodeFailed, node: failed_node, tag: '0};
-    source_valid[3] = ring_down && !down_seen_q;
-    source[3]       = '{cause: FaultRingDown, node: '0, tag: '0};
-    source_valid[4] = sync_lost;
-    source[4]       = '{cause: FaultSyncLost, node: '0, tag: '0};
-  end
-
-  // Records of one cycle meet here, the lower cause is kept and the others
-  // are counted as dropped
-  always_comb begin
-    fault_d = '0;
-    for (int s = 0; s < FaultSources; s++) begin
-      if (source_valid[s]) begin
-        if (!fault_d.valid || source[s].cause < fault_d.rec.cause) begin
-          fault_d.rec = source[s];
-        end
-        if (fault_d.valid) begin
-          fault_d.dropped = fault_d.dropped + 1'b1;
-        end
-        fault_d.valid = 1'b1;
-      end
-    end
+    fault_d.valid[SourceDeadline] = engine_fault.deadline_valid;
+    fault_d.rec[SourceDeadline]   = engine_fault.deadline;
+    fault_d.valid[SourceAnswer]   = engine_fault.answer_valid;
+    fault_d.rec[SourceAnswer]     = engine_fault.answer;
+    fault_d.valid[SourceFailed]   = |failed_new;
+    fault_d.rec[SourceFailed]     = '{cause: FaultNodeFailed, node: failed_node, tag: '0};
+    fault_d.valid[SourceDown]     = ring_down && !down_seen_q;
+    fault_d.rec[SourceDown]       = '{cause: FaultRingDown, node: '0, tag: '0};
+    fault_d.valid[SourceSync]     = sync_lost;
+    fault_d.rec[SourceSync]       = '{cause: FaultSyncLost, node: '0, tag: '0};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,8 +277,6 @@ module mpsn_ring_ctrl
   // ===========================================================================
 
   `MPSN_ASSERT(OneNodeFailsAtOnce, $onehot0(failed_new), clk_i, rst_ni)
-  `MPSN_ASSERT(DroppedCountsMeeting, fault_d.valid |-> 32'(fault_d.dropped) + 1 == $countones
-                                     (source_valid), clk_i, rst_ni)
   `MPSN_ASSERT(StaleOnePerPacket, !(rx_stale && engine_stale), clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(TxKnown, tx_data_o, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)

@@ -13,6 +13,8 @@ module mpsn_errlog_tb;
   localparam int WatchdogCycles = 400000;
   localparam int RandomCycles = 30000;
   localparam int Capacity = 32;
+  localparam int StageCapacity = 8;
+  localparam int Sources = 5;
   localparam int CountMax = 65535;
   localparam int IrqRecord = 8;
   localparam int IrqOverflow = 9;
@@ -100,8 +102,10 @@ module mpsn_errlog_tb;
   // Reference model
   // ===========================================================================
 
-  // A record offered at an edge is written at that edge when the FIFO, as it
-  // stood before the edge, still has room after the records of lower rings.
+  // Each edge the oldest record of every staging queue moves, rings 0 to 3,
+  // and is written when the FIFO as it stood before the edge still has room
+  // after the records of lower rings. The records offered at the edge then
+  // enter their staging queue by cause, ties by source, while it has room.
   typedef struct packed {
     logic [1:0] ring;
     logic [5:0] node;
@@ -109,21 +113,26 @@ module mpsn_errlog_tb;
     logic [3:0] cause;
   } model_rec_t;
 
-  model_rec_t model_q         [$];
+  model_rec_t model_q           [       $];
+  model_rec_t stage_q           [NumRings] [$];
   int         model_overflow;
   int         errors;
 
   // Interrupt bits are checked with two cycles of slack on their latency
-  int         event_last      [2];
-  int         event_first     [2];
-  int         clear_cycle     [2];
+  int         event_last        [       2];
+  int         event_first       [       2];
+  int         clear_cycle       [       2];
 
   // Statistics that the test must reach
   int         stat_written;
   int         stat_refused;
-  int         stat_dropped;
+  int         stat_stage_lost;
+  int         stat_read_refused;
   int         stat_pops;
   int         stat_full;
+  int         stat_stage_full;
+  int         stat_meet;
+  int         stat_five;
   int         stat_four;
   int         stat_saturated;
   int         stat_head_reads;
@@ -146,6 +155,9 @@ module mpsn_errlog_tb;
 
   function automatic void model_reset();
     model_q.delete();
+    for (int r = 0; r < NumRings; r++) begin
+      stage_q[r].delete();
+    end
     model_overflow = 0;
     for (int b = 0; b < 2; b++) begin
       event_last[b]  = -100;
@@ -188,12 +200,28 @@ module mpsn_errlog_tb;
     end
   endfunction
 
+  // Records of one ring and cycle in the order they enter the staging queue
+  function automatic void ordered(ring_fault_t records, int ring, ref model_rec_t list[$]);
+    list.delete();
+    for (int cause = 1; cause < 16; cause++) begin
+      for (int s = 0; s < Sources; s++) begin
+        if (records.valid[s] && int'(records.rec[s].cause) == cause) begin
+          list.push_back('{ring: 2'(ring), node: records.rec[s].node, tag: records.rec[s].tag,
+                         cause: records.rec[s].cause});
+        end
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     int pre_size;
     int accepted;
     int lost_now;
+    int offered_rings;
     bit any_written;
+    bit head_read;
     model_rec_t incoming[$];
+    model_rec_t arriving[$];
 
     cycle++;
     if (cycle > WatchdogCycles) begin
@@ -205,6 +233,8 @@ module mpsn_errlog_tb;
     if (!rst_n) begin
       model_reset();
     end else begin
+      head_read = csr_read && csr_addr == AdrFaultHead;
+
       // Reads of this cycle see the state before the edge
       if (csr_read) begin
         case (csr_addr)
@@ -231,35 +261,63 @@ module mpsn_errlog_tb;
         endcase
       end
 
-      // Records offered in ring order
+      // Moves in ring order
       incoming.delete();
       pre_size = model_q.size();
       accepted = 0;
       lost_now = 0;
+      if (pre_size == Capacity) begin
+        stat_full++;
+      end
       for (int r = 0; r < NumRings; r++) begin
-        if (fault[r].valid) begin
+        if (stage_q[r].size() == StageCapacity) begin
+          stat_stage_full++;
+        end
+        if (stage_q[r].size() > 0) begin
+          model_rec_t rec;
+          rec = stage_q[r].pop_front();
           if (pre_size + accepted < Capacity) begin
-            incoming.push_back('{ring: 2'(r), node: fault[r].rec.node, tag: fault[r].rec.tag,
-                               cause: fault[r].rec.cause});
+            incoming.push_back(rec);
             accepted++;
           end else begin
             lost_now++;
             stat_refused++;
+            if (head_read) begin
+              stat_read_refused++;
+            end
           end
-          lost_now += int'(fault[r].dropped);
-          stat_dropped += int'(fault[r].dropped);
         end
       end
-      if (fault[0].valid && fault[1].valid && fault[2].valid && fault[3].valid) begin
-        stat_four++;
+
+      // Records of this cycle enter behind the moves
+      offered_rings = 0;
+      for (int r = 0; r < NumRings; r++) begin
+        ordered(fault[r], r, arriving);
+        if (arriving.size() > 0) begin
+          offered_rings++;
+        end
+        if (arriving.size() > 1) begin
+          stat_meet++;
+        end
+        if (arriving.size() == Sources) begin
+          stat_five++;
+        end
+        foreach (arriving[i]) begin
+          if (stage_q[r].size() < StageCapacity) begin
+            stage_q[r].push_back(arriving[i]);
+          end else begin
+            lost_now++;
+            stat_stage_lost++;
+          end
+        end
       end
-      if (pre_size == Capacity) begin
-        stat_full++;
+      if (offered_rings == NumRings) begin
+        stat_four++;
       end
       stat_written += accepted;
       any_written = accepted > 0;
 
-      if (csr_read && csr_addr == AdrFaultHead && pre_size > 0) begin
+      if (head_read && pre_size > 0) begin
         void'(model_q.pop_front());
         stat_pops++;
       end
@@ -298,17 +356,55 @@ module mpsn_errlog_tb;
   // Drivers
   // ===========================================================================
 
-  function automatic ring_fault_t random_record(int drop_percent);
-    ring_fault_t value;
-    value           = '0;
-    value.valid     = 1'b1;
-    value.rec.cause = fault_cause_e'($urandom_range(1, 8));
-    value.rec.node  = node_t'($urandom);
-    value.rec.tag   = tag_t'($urandom);
-    if ($urandom_range(99) < drop_percent) begin
-      value.dropped = DroppedW'($urandom_range(1, FaultSources - 1));
+  // Causes that each source can give
+  function automatic fault_cause_e cause_of(int source);
+    case (source)
+      SourceDeadline: begin
+        case ($urandom_range(
+            2
+        ))
+          0: return FaultTimeout;
+          1: return FaultNotSent;
+          default: return FaultPartial;
+        endcase
+      end
+      SourceAnswer: begin
+        case ($urandom_range(
+            2
+        ))
+          0: return FaultNoRecord;
+          1: return FaultPartial;
+          default: return FaultBridge;
+        endcase
+      end
+      SourceFailed: return FaultNodeFailed;
+      SourceDown: return FaultRingDown;
+      default: return FaultSyncLost;
+    endcase
+  endfunction
+
+  function automatic ring_fault_t add_record(ring_fault_t records, int source, fault_cause_e cause);
+    records.valid[source]     = 1'b1;
+    records.rec[source].cause = cause;
+    records.rec[source].node  = node_t'($urandom);
+    records.rec[source].tag   = tag_t'($urandom);
+    return records;
+  endfunction
+
+  // Each source gives a record with the given chance
+  function automatic ring_fault_t random_records(int percent);
+    ring_fault_t records;
+    records = '0;
+    for (int s = 0; s < Sources; s++) begin
+      if ($urandom_range(99) < percent) begin
+        records = add_record(records, s, cause_of(s));
+      end
     end
-    return value;
+    return records;
+  endfunction
+
+  function automatic ring_fault_t every_source();
+    return random_records(100);
   endfunction
 
   task automatic idle_inputs();
@@ -352,10 +448,19 @@ module mpsn_errlog_tb;
     rst_n = 1'b1;
   endtask
 
+  function automatic int staged();
+    int count;
+    count = 0;
+    for (int r = 0; r < NumRings; r++) begin
+      count += stage_q[r].size();
+    end
+    return count;
+  endfunction
+
   task automatic drain();
     int guard;
     guard = 0;
-    while (model_q.size() > 0 && guard < 4 * Capacity) begin
+    while ((model_q.size() > 0 || staged() > 0) && guard < 4 * (Capacity + 4 * StageCapacity)) begin
       read_reg(AdrFaultHead);
       guard++;
     end
@@ -377,13 +482,25 @@ module mpsn_errlog_tb;
   // Every cause from every ring, alone, then read back
   task automatic test_single();
     ring_fault_t [NumRings-1:0] records;
+    int source[9];
+    source = '{
+        0,
+        SourceDeadline,
+        SourceDeadline,
+        SourceFailed,
+        SourceDown,
+        SourceSync,
+        SourceAnswer,
+        SourceDeadline,
+        SourceAnswer
+    };
     for (int r = 0; r < NumRings; r++) begin
       for (int c = 1; c <= 8; c++) begin
         records = '0;
-        records[r] = random_record(0);
-        records[r].rec.cause = fault_cause_e'(c);
+        records[r] =
+            add_record('0, (c == 7 && r % 2 == 1) ? SourceAnswer : source[c], fault_cause_e'(c));
         step(records, 1'b0, 1'b0, '0, '0);
-        quiet($urandom_range(0, 2));
+        quiet($urandom_range(1, 3));
         read_reg(AdrFaultHead);
       end
     end
@@ -392,22 +509,92 @@ module mpsn_errlog_tb;
     quiet(1);
   endtask
 
-  // Four rings in one cycle, with and without dropped records, and a pop in
-  // the same cycle as a write to an empty FIFO
-  task automatic test_simultaneous();
+  // Records of one ring that meet in one cycle: a node failure with another
+  // tag's timeout, a partial broadcast after the failure by cause, two
+  // records of one cause, and all five sources. None may be lost.
+  task automatic test_meet_one_ring();
     ring_fault_t [NumRings-1:0] records;
-    for (int k = 0; k < 6; k++) begin
-      for (int r = 0; r < NumRings; r++) begin
-        records[r] = random_record(k % 2 == 0 ? 0 : 60);
-      end
-      step(records, k == 0, 1'b0, AdrFaultHead, '0);
+    for (int r = 0; r < NumRings; r++) begin
+      records = '0;
+      records[r] = add_record(records[r], SourceDeadline, FaultTimeout);
+      records[r] = add_record(records[r], SourceFailed, FaultNodeFailed);
+      step(records, 1'b0, 1'b0, '0, '0);
+
+      records = '0;
+      records[r] = add_record(records[r], SourceDeadline, FaultPartial);
+      records[r] = add_record(records[r], SourceFailed, FaultNodeFailed);
+      records[r] = add_record(records[r], SourceAnswer, FaultNoRecord);
+      step(records, 1'b0, 1'b0, '0, '0);
+
+      records = '0;
+      records[r] = add_record(records[r], SourceAnswer, FaultPartial);
+      records[r] = add_record(records[r], SourceDeadline, FaultPartial);
+      step(records, 1'b0, 1'b0, '0, '0);
+
+      records = '0;
+      records[r] = every_source();
+      step(records, 1'b0, 1'b0, '0, '0);
+      quiet(12);
+      read_reg(AdrFaultOverflow);
+      drain();
     end
-    read_reg(AdrFaultOverflow);
-    drain();
-    read_reg(AdrFaultOverflow);
+    read_reg(AdrIrqStatus);
+    write_reg(AdrIrqStatus, 32'h300);
   endtask
 
-  // Full FIFO, records refused, interrupt causes under the mask
+  // Five records on every ring in one cycle, then again with a read of
+  // FAULT_HEAD in each cycle the records move
+  task automatic test_meet_all_rings();
+    ring_fault_t [NumRings-1:0] records;
+    for (int k = 0; k < 2; k++) begin
+      for (int r = 0; r < NumRings; r++) begin
+        records[r] = every_source();
+      end
+      step(records, 1'b0, 1'b0, '0, '0);
+      for (int i = 0; i < 8; i++) begin
+        step('0, k == 1, 1'b0, AdrFaultHead, '0);
+      end
+      read_reg(AdrFaultOverflow);
+      drain();
+      read_reg(AdrFaultOverflow);
+    end
+  endtask
+
+  // Staging queue of one ring overrun with the FIFO far from full, then on
+  // all four rings
+  task automatic test_staging_full();
+    ring_fault_t [NumRings-1:0] records;
+    write_reg(AdrIrqStatus, 32'h300);
+    quiet(3);
+    read_reg(AdrIrqStatus);
+    for (int r = 0; r < NumRings; r++) begin
+      for (int k = 0; k < 4; k++) begin
+        records = '0;
+        records[r] = every_source();
+        step(records, 1'b0, 1'b0, '0, '0);
+      end
+      quiet(3);
+      read_reg(AdrIrqStatus);
+      read_reg(AdrFaultOverflow);
+      write_reg(AdrIrqStatus, 32'h300);
+      drain();
+    end
+    for (int k = 0; k < 3; k++) begin
+      for (int r = 0; r < NumRings; r++) begin
+        records[r] = every_source();
+      end
+      step(records, 1'b1, 1'b0, AdrFaultHead, '0);
+    end
+    quiet(3);
+    read_reg(AdrIrqStatus);
+    read_reg(AdrFaultOverflow);
+    drain();
+    write_reg(AdrIrqStatus, 32'h300);
+    quiet(3);
+    read_reg(AdrIrqStatus);
+  endtask
+
+  // Full FIFO, records refused as they move, interrupt causes under the mask
   task automatic test_full_and_irq();
     ring_fault_t [NumRings-1:0] records;
 
@@ -421,9 +608,10 @@ module mpsn_errlog_tb;
 
     // One record raises the record cause and irq_o
     records = '0;
-    records[2] = random_record(0);
+    records[2] = random_records(0);
+    records[2] = add_record(records[2], SourceFailed, FaultNodeFailed);
     step(records, 1'b0, 1'b0, '0, '0);
-    quiet(4);
+    quiet(5);
     read_reg(AdrIrqStatus);
     quiet(1);
     if (irq !== 1'b1) begin
@@ -440,11 +628,12 @@ module mpsn_errlog_tb;
     write_reg(AdrIrqMask, 32'h200);
     for (int k = 0; k < 12; k++) begin
       for (int r = 0; r < NumRings; r++) begin
-        records[r] = random_record(0);
+        records[r] = random_records(40);
+        records[r] = add_record(records[r], SourceDeadline, FaultTimeout);
       end
       step(records, 1'b0, 1'b0, '0, '0);
     end
-    quiet(4);
+    quiet(12);
     if (irq !== 1'b1) begin
       fail("irq_o low with the overflow cause set and enabled");
     end
@@ -455,14 +644,18 @@ module mpsn_errlog_tb;
 
     // A record that finds the FIFO full sets only the overflow cause
     records = '0;
-    records[1] = random_record(0);
+    records[1] = add_record('0, SourceSync, FaultSyncLost);
     step(records, 1'b0, 1'b0, '0, '0);
     quiet(4);
     read_reg(AdrIrqStatus);
 
-    // A record offered with the pop that frees its place
+    // A read in the cycle a record moves makes no room for it, and a read
+    // in the cycle before does
+    step(records, 1'b0, 1'b0, '0, '0);
+    read_reg(AdrFaultHead);
+    quiet(2);
     step(records, 1'b1, 1'b0, AdrFaultHead, '0);
-    quiet(1);
+    quiet(2);
     read_reg(AdrFaultOverflow);
     write_reg(AdrIrqMask, 32'h0);
     drain();
@@ -475,15 +668,9 @@ module mpsn_errlog_tb;
   task automatic test_saturation();
     ring_fault_t [NumRings-1:0] records;
     for (int r = 0; r < NumRings; r++) begin
-      records[r] = random_record(0);
+      records[r] = every_source();
     end
-    for (int k = 0; k < 10; k++) begin
-      step(records, 1'b0, 1'b0, '0, '0);
-    end
-    for (int r = 0; r < NumRings; r++) begin
-      records[r].dropped = DroppedW'(FaultSources - 1);
-    end
-    for (int k = 0; k < 3400; k++) begin
+    for (int k = 0; k < 3600; k++) begin
       step(records, 1'b0, 1'b0, '0, '0);
     end
     read_reg(AdrFaultOverflow);
@@ -523,16 +710,16 @@ module mpsn_errlog_tb;
             read_rate = 70;
           end
           1: begin
-            rate = 10;
-            read_rate = 40;
+            rate = 5;
+            read_rate = 60;
           end
           2: begin
-            rate = 40;
-            read_rate = 20;
+            rate = 15;
+            read_rate = 30;
           end
           default: begin
             burst_left = $urandom_range(2, 16);
-            rate = 100;
+            rate = 60;
             read_rate = 5;
           end
         endcase
@@ -540,7 +727,7 @@ module mpsn_errlog_tb;
       burst_left--;
 
       for (int r = 0; r < NumRings; r++) begin
-        records[r] = ($urandom_range(99) < rate) ? random_record(15) : '0;
+        records[r] = random_records(rate);
       end
 
       read  = 1'b0;
@@ -568,7 +755,7 @@ module mpsn_errlog_tb;
       if (i == cycles / 2) begin
         apply_reset($urandom_range(1, 4));
         for (int r = 0; r < NumRings; r++) begin
-          records[r] = random_record(30);
+          records[r] = random_records(50);
         end
         step(records, 1'b1, 1'b0, AdrFaultHead, '0);
         read_reg(AdrFaultHead);
@@ -595,8 +782,12 @@ module mpsn_errlog_tb;
     test_reset_values();
     test_single();
     $display("INFO    single records checked");
-    test_simultaneous();
-    $display("INFO    simultaneous records checked");
+    test_meet_one_ring();
+    $display("INFO    records meeting on one ring checked");
+    test_meet_all_rings();
+    $display("INFO    records meeting on all rings checked");
+    test_staging_full();
+    $display("INFO    full staging queues checked");
     test_full_and_irq();
     $display("INFO    full FIFO and interrupt causes checked");
     test_saturation();
@@ -604,13 +795,18 @@ module mpsn_errlog_tb;
     test_random(RandomCycles);
     $display("INFO    random traffic checked");
 
-    $display("INFO    %0d written, %0d refused, %0d dropped, %0d pops, %0d head reads",
-             stat_written, stat_refused, stat_dropped, stat_pops, stat_head_reads);
-    $display("INFO    %0d cycles full, %0d cycles with four records, %0d saturated", stat_full,
-             stat_four, stat_saturated);
-    if (stat_refused == 0 || stat_dropped == 0 || stat_full < 10 || stat_four < 10 ||
+    $display("INFO    %0d written, %0d refused (%0d beside a read), %0d lost in staging",
+             stat_written, stat_refused, stat_read_refused, stat_stage_lost);
+    $display("INFO    %0d pops, %0d head reads", stat_pops, stat_head_reads);
+    $display("INFO    %0d cycles FIFO full, %0d ring cycles staging full, %0d saturated",
+             stat_full, stat_stage_full, stat_saturated);
+    $display(
+        "INFO    %0d ring cycles with records meeting, %0d with five, %0d cycles on four rings",
+        stat_meet, stat_five, stat_four);
+    if (stat_refused == 0 || stat_stage_lost == 0 || stat_read_refused == 0 || stat_full < 10 ||
+        stat_stage_full < 10 || stat_meet < 100 || stat_five < 10 || stat_four < 10 ||
         stat_saturated == 0 || stat_pops < 1000) begin
-      fail("random traffic missed a case it must reach");
+      fail("the test missed a case it must reach");
     end
 
     if (errors == 0) begin

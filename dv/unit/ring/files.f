@@ -18,5 +18,6 @@ rtl/ctrl/mpsn_tx.sv
 rtl/ctrl/mpsn_rx.sv
 rtl/ctrl/mpsn_recovery.sv
 rtl/ctrl/mpsn_ring_ctrl.sv
+rtl/ctrl/mpsn_error_log.sv
 dv/unit/ring/mpsn_ring_model.sv
 dv/unit/ring/mpsn_ring_ctrl_tb.sv

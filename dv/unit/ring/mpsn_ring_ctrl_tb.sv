@@ -9,6 +9,7 @@ module mpsn_ring_ctrl_tb #(
 );
 
   import mpsn_pkg::*;
+  import mpsn_fault_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -53,6 +54,7 @@ module mpsn_ring_ctrl_tb #(
   logic                        cpl_ready = 1'b0;
   ring_status_t                status;
   ring_events_t                events;
+  ring_fault_t                 ring_fault;
   byte_t                       tx_data;
   byte_t                       rx_data;
 
@@ -83,6 +85,7 @@ module mpsn_ring_ctrl_tb #(
       .cpl_ready_i   (cpl_ready),
       .status_o      (status),
       .events_o      (events),
+      .fault_o       (ring_fault),
       .tx_data_o     (tx_data),
       .rx_data_i     (rx_data)
   );
@@ -93,6 +96,129 @@ module mpsn_ring_ctrl_tb #(
       .tx_data_i(tx_data),
       .rx_data_o(rx_data)
   );
+
+  // ===========================================================================
+  // Fault records
+  // ===========================================================================
+
+  // The ring feeds slot 0 of an error log that is drained every cycle, so no
+  // record may be lost. Each record expected follows from a completion code
+  // or a status change.
+  ring_fault_t [ NumRings-1:0] log_fault;
+  word_t                       fault_head;
+  logic        [OverflowW-1:0] fault_overflow;
+  logic                        fault_written;
+  logic                        fault_lost;
+  bit                          check_faults = 1'b0;
+  int                          faults_expected                 [int];
+  int                          faults_seen                     [int];
+  logic        [ NumNodes-1:0] failed_prev_q = '0;
+  logic                        down_prev_q = 1'b0;
+  int                          overflow_base = 0;
+  int                          fault_meetings = 0;
+
+  always_comb begin
+    log_fault    = '0;
+    log_fault[0] = ring_fault;
+  end
+
+  mpsn_error_log u_error_log (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .fault_i        (log_fault),
+      .pop_i          (fault_head[31]),
+      .head_o         (fault_head),
+      .overflow_read_i(1'b0),
+      .overflow_o     (fault_overflow),
+      .written_o      (fault_written),
+      .lost_o         (fault_lost)
+  );
+
+  function automatic int fault_key(int cause, int node);
+    return cause * 256 + node;
+  endfunction
+
+  function automatic string fault_text(int key);
+    fault_cause_e cause;
+    cause = fault_cause_e'(key / 256);
+    return $sformatf("%s node %0d", cause.name(), key % 256);
+  endfunction
+
+  function automatic void expect_fault(int cause, int node);
+    if (check_faults) begin
+      faults_expected[fault_key(cause, node)]++;
+    end
+  endfunction
+
+  function automatic void expect_fault_of(host_req_t r, host_cpl_t c);
+    if (!r.addr[15] && r.op inside {OpRead, OpWrite, OpRmw}) begin
+      case (c.code)
+        CplTimeout: expect_fault(FaultTimeout, int'(r.node));
+        CplNotSent: expect_fault(FaultNotSent, int'(r.node));
+        CplNoRecord: expect_fault(FaultNoRecord, int'(r.node));
+        CplBridgeTmo, CplInstReset: expect_fault(FaultBridge, int'(r.node));
+        default: ;
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int n = 0; n < NumNodes; n++) begin
+        if (status.failed[n] && !failed_prev_q[n]) begin
+          expect_fault(FaultNodeFailed, n);
+        end
+      end
+      if (status.down && !down_prev_q) begin
+        expect_fault(FaultRingDown, 0);
+      end
+      if (events.sync_lost) begin
+        expect_fault(FaultSyncLost, 0);
+      end
+      if ($countones(ring_fault.valid) > 1) begin
+        fault_meetings++;
+      end
+      if (fault_head[31] && check_faults) begin
+        faults_seen[fault_key(int'(fault_head[3:0]), int'(fault_head[21:16]))]++;
+      end
+      failed_prev_q <= status.failed;
+      down_prev_q   <= status.down;
+    end else begin
+      failed_prev_q <= '0;
+      down_prev_q   <= 1'b0;
+    end
+  end
+
+  // Compares and clears the records of one trial
+  function automatic void check_fault_records(string trial);
+    int keys[int];
+    int lost_now;
+    lost_now = int'(fault_overflow) - overflow_base;
+    overflow_base = int'(fault_overflow);
+    foreach (faults_expected[k]) keys[k] = 1;
+    foreach (faults_seen[k]) keys[k] = 1;
+    foreach (keys[k]) begin
+      int wanted;
+      int got;
+      wanted = faults_expected.exists(k) ? faults_expected[k] : 0;
+      got    = faults_seen.exists(k) ? faults_seen[k] : 0;
+      if (wanted != got) begin
+        fail($sformatf(
+             "%s: %0d records %s expected, %0d seen, %0d lost",
+             trial,
+             wanted,
+             fault_text(k),
+             got,
+             lost_now
+             ));
+      end
+    end
+    if (lost_now != 0) begin
+      fail($sformatf("%s: %0d records lost with the log drained every cycle", trial, lost_now));
+    end
+    faults_expected.delete();
+    faults_seen.delete();
+  endfunction
 
   // ===========================================================================
   // Expected register values
@@ -310,6 +436,7 @@ module mpsn_ring_ctrl_tb #(
           if (r.op inside {OpRead, OpWrite, OpRmw} && !r.addr[15]) begin
             check_unicast(r, cpl);
           end
+          expect_fault_of(r, cpl);
           expected[h].delete(t);
           expected_data[h].delete(t);
         end
@@ -669,6 +796,38 @@ module mpsn_ring_ctrl_tb #(
     bcast_req(1, 2, 16'h0046, 32'hB1B1_00FF, num_nodes, CplOk, num_nodes, ticket);
     wait_idle();
     expect_bcast(members_of(2), 16'h0046, 32'hB1B1_00FF);
+  endtask
+
+  // Three absent nodes time out with offsets swept over a range, so that the
+  // failed mark of one node meets the deadline record of another tag
+  task automatic run_fault_meet();
+    host_req_t r;
+    for (int offset = 0; offset < 40; offset++) begin
+      @(posedge clk);
+      failed_clear <= '1;
+      @(posedge clk);
+      failed_clear <= '0;
+      repeat (4) @(posedge clk);
+      for (int h = 0; h < NumHosts; h++) begin
+        r = '0;
+        r.op = OpWrite;
+        r.mask = '1;
+        r.host = host_t'(h);
+        r.node = node_t'(num_nodes + h);
+        r.addr = reg_addr_t'(16 * h);
+        r.data = 32'(offset);
+        submit(r, int'(CplTimeout));
+        repeat (offset / NumHosts) @(posedge clk);
+      end
+      repeat (2) @(posedge clk);
+      wait_idle();
+      repeat (16) @(posedge clk);
+      check_fault_records($sformatf("offset %0d", offset));
+    end
+    $display("  fault records: %0d cycles with records of several sources", fault_meetings);
+    if (fault_meetings == 0) begin
+      fail("no two fault records met in one cycle");
+    end
   endtask
 
   function automatic void submit_write(host_t host, node_t node, reg_addr_t addr, word_t data,
@@ -1607,6 +1766,11 @@ module mpsn_ring_ctrl_tb #(
       "bcast_absent": begin
         fail_limit = 2;
       end
+      "fault_meet": begin
+        fail_limit = 1;
+        ready_pct = 100;
+        check_faults = 1'b1;
+      end
       "poll_after_write", "window_busy", "bcast_corrupt", "ring_down", "reserve_bcast", "m8",
           "bcast_short": begin
         watch_wire = 1'b1;
@@ -1644,6 +1808,7 @@ module mpsn_ring_ctrl_tb #(
       "poll": run_poll();
       "bcast": run_bcast();
       "bcast_absent": run_bcast_absent();
+      "fault_meet": run_fault_meet();
       "unsync": run_unsync();
       "bcast_sync": run_bcast_sync();
       "throughput": run_throughput();
