@@ -199,7 +199,10 @@ The TAP runs its state machine on ``tck_i`` with ``trst_ni`` taken directly,
 and hands requests to the core and completions back through two handshake
 crossings. Eight completion entries on the TCK side are reserved at
 Update-DR. The ticket carried through the rings is the entry index, and the
-TAP restores its own ticket when the completion arrives. A session bit
+TAP restores its own ticket when the completion arrives. Because an
+outstanding TAP ticket always sits in one of the eight entries, the TAP
+compares its next ticket with theirs and refuses a request whose ticket is
+still held, where the APB slave keeps a 256-bit map. A session bit
 carried with each request lets the TAP discard the completions of requests
 sent before a TAP reset.
 

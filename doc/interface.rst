@@ -356,12 +356,10 @@ Completion codes
 Every request ends with exactly one completion record (type
 ``host_cpl_t``) holding the host, ring, ticket, code and data. Every request
 that a host port accepts takes the next ticket of that host, including a
-request that ends at once. Tickets are 8 bits wide and wrap. The sequencer
-and the APB slave never issue a ticket that is still outstanding. A TAP
-ticket can be issued again while an older TAP request with the same ticket
-is outstanding, when 256 later TAP requests were accepted meanwhile, so
-TAP software that keeps a request outstanding that long also tells
-completions apart by ring. The record carries data (``has_data``) for a read or rmw that ends ``OK``,
+request that ends at once. Tickets are 8 bits wide and wrap. No host ever
+issues a ticket that is still outstanding. A request whose next ticket is
+outstanding is refused, as given for each host port, and the ticket is not
+advanced. The record carries data (``has_data``) for a read or rmw that ends ``OK``,
 a poll that ends ``OK`` or ends ``POLL_TIMEOUT`` after at least one read
 completed, and a broadcast that ends ``OK`` or ``PARTIAL``, and no data
 otherwise (``CONFLICT`` included). A TAP completion ended by a core reset is
@@ -932,9 +930,12 @@ Bits    Field       Meaning
 A request is refused, and has no effect, when the TAP's eight completion
 entries (held or reserved) are all in use, when the core is in reset, when
 the previous request is still crossing, when the ring's host 1 queue is not
-ready, or while requests of an earlier TAP session still run after a TAP
-reset. TAP tickets count per accepted request and restart at 0 on
-``trst_ni``. Completions are returned in the order they reach the TAP, and
+ready, while requests of an earlier TAP session still run after a TAP
+reset, or when the next TAP ticket is still outstanding. TAP tickets count
+per accepted request and restart at 0 on ``trst_ni``. A TAP ticket is
+outstanding from the acceptance of its request until the Capture-DR that
+pops its completion, so a completion left unread for 256 TAP requests holds
+back further requests, each refused, until it is read. Completions are returned in the order they reach the TAP, and
 the order among completions ended together by a core reset is free. A
 completion ended by a core reset carries ``CORE_RESET``, ``has_data`` by op
 and zero data. The oldest completion waiting in the core passes to the TCK

@@ -98,20 +98,41 @@ module mpsn_tap_store
   assign any_done = |done;
 
   // ===========================================================================
+  // Outstanding tickets
+  // ===========================================================================
+
+  // An outstanding ticket is always held by an entry that waits or is done,
+  // because an entry takes its ticket at acceptance and is freed only by the
+  // Capture-DR that pops it. The guard compares the next ticket with the eight
+  // entries instead of keeping a map of all 256 tickets.
+  ticket_t                next_ticket_q;
+  logic    [TapSlots-1:0] held;
+  logic    [TapSlots-1:0] ticket_match;
+  logic                   ticket_busy;
+
+  always_comb begin
+    for (int k = 0; k < TapSlots; k++) begin
+      held[k]         = (state_q[k] == StoreWait) || (state_q[k] == StoreDone);
+      ticket_match[k] = held[k] && (ticket_q[k] == next_ticket_q);
+    end
+  end
+
+  assign ticket_busy = |ticket_match;
+
+  // ===========================================================================
   // Request hand-over
   // ===========================================================================
 
-  logic    sending_q;
-  slot_t   send_slot_q;
-  logic    send_reset_q;
-  logic    latest_q;
-  logic    refused_q;
-  ticket_t next_ticket_q;
-  logic    send;
-  logic    accepted;
-  logic    pop;
+  logic  sending_q;
+  slot_t send_slot_q;
+  logic  send_reset_q;
+  logic  latest_q;
+  logic  refused_q;
+  logic  send;
+  logic  accepted;
+  logic  pop;
 
-  assign send         = update_i && any_free && xfer_ready_i;
+  assign send         = update_i && any_free && xfer_ready_i && !ticket_busy;
   assign accepted     = xfer_done_i && xfer_accepted_i;
   assign pop          = capture_i && any_done;
   assign xfer_valid_o = send;
@@ -341,6 +362,9 @@ module mpsn_tap_store
   `MPSN_ASSERT(PopDone, pop |-> state_q[oldest_slot] == StoreDone, clk_i, rst_ni)
   `MPSN_ASSERT(NoCaptureWithUpdate, update_i |-> !capture_i, clk_i, rst_ni)
   `MPSN_ASSERT(FetchKept, fetch_hit |-> fetch_take != '0 || fetch_after_reset, clk_i, rst_ni)
+  `MPSN_ASSERT(RefusedOnBusyTicket, update_i && ticket_busy |-> !send, clk_i, rst_ni)
+  `MPSN_ASSERT(TicketNotReused, accepted |-> !ticket_busy, clk_i, rst_ni)
+  `MPSN_ASSERT(TicketSteadyWhileSending, sending_q |-> $stable(next_ticket_q), clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(StoreStateKnown, state_q, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(AnswerKnown, {xfer_done_i, xfer_abort_i, fetch_done_i}, clk_i, rst_ni)
 
@@ -348,6 +372,8 @@ module mpsn_tap_store
     for (genvar j = 0; j < TapSlots; j++) begin : g_pair
       if (i != j) begin : g_other
         `MPSN_ASSERT(AgeOrdered, done[i] && done[j] |-> older_q[i][j] != older_q[j][i], clk_i,
+                     rst_ni)
+        `MPSN_ASSERT(TicketsDistinct, held[i] && held[j] |-> ticket_q[i] != ticket_q[j], clk_i,
                      rst_ni)
       end
     end
@@ -357,5 +383,6 @@ module mpsn_tap_store
   `MPSN_COVER(FetchWithAcceptance, fetch_hit && accepted, clk_i, rst_ni)
   `MPSN_COVER(StoreFull, !any_free, clk_i, rst_ni)
   `MPSN_COVER(RefusedWhileSending, update_i && sending_q, clk_i, rst_ni)
+  `MPSN_COVER(RefusedOnTicket, update_i && ticket_busy && any_free && xfer_ready_i, clk_i, rst_ni)
 
 endmodule

@@ -420,18 +420,29 @@ module mpsn_tap_tb;
   // Hands one request over and waits for its outcome
   task automatic submit(input host_req_t request, output bit accepted);
     bit got_cpl;
+    bit ticket_busy;
     int tries;
     int ticket;
     host_req_t stamped;
 
     // Entered before the outcome is known, since the completion can come
-    // back in the same scan that reports the outcome
-    ticket           = next_ticket;
-    stamped          = request;
-    stamped.ticket   = ticket_t'(ticket);
-    expected[ticket] = stamped;
-    unread++;
+    // back in the same scan that reports the outcome. A next ticket that is
+    // still outstanding keeps its entry, and the Capture-DR of this scan,
+    // which comes before its Update-DR, may pop it.
+    ticket         = next_ticket;
+    stamped        = request;
+    stamped.ticket = ticket_t'(ticket);
+    ticket_busy    = expected.exists(ticket);
+    if (!ticket_busy) begin
+      expected[ticket] = stamped;
+      unread++;
+    end
     packet_scan(1'b1, request, got_cpl);
+    if (ticket_busy && !expected.exists(ticket)) begin
+      ticket_busy      = 1'b0;
+      expected[ticket] = stamped;
+      unread++;
+    end
     tries = 0;
     do begin
       packet_scan(1'b0, '0, got_cpl);
@@ -441,6 +452,9 @@ module mpsn_tap_tb;
       fail("request still pending after 50 scans");
     end
     accepted = !last_refused;
+    if (accepted && ticket_busy) begin
+      fail($sformatf("ticket %0d issued again while outstanding", ticket));
+    end
     if (accepted) begin
       next_ticket = (next_ticket + 1) % 256;
       if (pushes.size() != pushes_checked + 1) begin
@@ -449,11 +463,13 @@ module mpsn_tap_tb;
         fail("pushed request differs from the shifted one");
       end
     end else begin
-      if (expected.exists(ticket)) begin
-        expected.delete(ticket);
-        unread--;
-      end else begin
-        fail("refused request completed");
+      if (!ticket_busy) begin
+        if (expected.exists(ticket)) begin
+          expected.delete(ticket);
+          unread--;
+        end else begin
+          fail("refused request completed");
+        end
       end
       if (pushes.size() != pushes_checked) begin
         fail("refused request was pushed");
@@ -470,17 +486,21 @@ module mpsn_tap_tb;
     end
   endtask
 
-  // Scans until every outstanding completion is back
-  task automatic drain(input int limit);
+  // Scans until all but the given number of completions are back
+  task automatic drain_to(input int left, input int limit);
     int scans;
     scans = 0;
-    while (expected.size() != 0 && scans < limit) begin
+    while (expected.size() > left && scans < limit) begin
       status_scan();
       scans++;
     end
-    if (expected.size() != 0) begin
-      fail($sformatf("%0d completions missing after %0d scans", expected.size(), scans));
+    if (expected.size() > left) begin
+      fail($sformatf("%0d completions missing after %0d scans", expected.size() - left, scans));
     end
+  endtask
+
+  task automatic drain(input int limit);
+    drain_to(0, limit);
   endtask
 
   int serial = 0;
@@ -595,6 +615,71 @@ module mpsn_tap_tb;
   endtask
 
   // ===========================================================================
+  // Ticket guard (+ticket_guard)
+  // ===========================================================================
+
+  localparam int GuardRefusals = 4;
+
+  // One request waits in the ring 3 queue while the others pass on rings 0
+  // to 2 until the next ticket is its own. Every request from then on is
+  // refused without a push, through scans that pop nothing, until the
+  // Capture-DR that pops its completion. The request of that same scan is
+  // accepted and takes the ticket.
+  task automatic ticket_guard_rounds();
+    logic [3:0] ir_captured;
+    host_req_t  waiting;
+    int         held_ticket;
+    int         passed;
+
+    to_logic_reset();
+    ir_scan(IrPacketCode, ir_captured);
+    status_scan();
+    fast_cpl = 1'b1;
+
+    for (int round = 0; round < 2; round++) begin
+      hold_admit[NumRings-1] = 1'b1;
+      waiting                = random_request(NumRings - 1);
+      waiting.op             = OpRead;
+      held_ticket            = next_ticket;
+      submit_expect(waiting, 1'b1, "request left waiting");
+
+      passed = 0;
+      while (next_ticket != held_ticket && passed < 300) begin
+        submit_expect(random_request($urandom_range(0, NumRings - 2)), 1'b1,
+                      "request beside the waiting one");
+        drain_to(1, 20);
+        passed++;
+      end
+      if (passed != 255) begin
+        fail($sformatf("%0d requests passed the waiting one, expected 255", passed));
+      end
+
+      for (int i = 0; i < GuardRefusals; i++) begin
+        submit_expect(random_request($urandom_range(0, NumRings - 2)), 1'b0,
+                      $sformatf("next ticket %0d outstanding", held_ticket));
+        status_scan();
+      end
+      if (expected.size() != 1 || !expected.exists(held_ticket)) begin
+        fail($sformatf("ticket %0d no longer the only one outstanding", held_ticket));
+      end
+
+      // Round 0 reads the completion in a status scan, round 1 in the scan
+      // of the next request
+      hold_admit[NumRings-1] = 1'b0;
+      while (in_core() != 0) core_cycles(1);
+      jtag_idle(12);
+      if (round == 0) begin
+        drain(20);
+        submit_expect(random_request(-1), 1'b1, "request after the waiting one was read");
+      end else begin
+        submit_expect(random_request(-1), 1'b1, "request in the scan that reads the waiting one");
+      end
+      drain(20);
+    end
+    fast_cpl = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -623,6 +708,10 @@ module mpsn_tap_tb;
 
     if ($test$plusargs("stopped_tck")) begin
       stopped_tck_rounds();
+      finish_test();
+    end
+    if ($test$plusargs("ticket_guard")) begin
+      ticket_guard_rounds();
       finish_test();
     end
 
