@@ -91,9 +91,10 @@ $(ELAB_TARGETS): elab-%:
 RUN_TESTS = $(PYTHON) dv/run_tests.py --list dv/tests.list --jobs $(JOBS) \
             --sim '$(SIM) $(SIM_FLAGS)' --dut '$(SIM_DUT)' --fail-pattern '$(SIM_FAIL)'
 
+# Packet vectors and the CRC-16 failure mark, recomputed independently
 test:
-	$(RUN_TESTS) --group ci --out $(BUILD_DIR)/test $(TESTS)
 	$(PYTHON) dv/tests/pkt_check.py
+	$(RUN_TESTS) --group ci --out $(BUILD_DIR)/test $(TESTS)
 
 test-long:
 	$(RUN_TESTS) --group long --out $(BUILD_DIR)/test-long $(TESTS)

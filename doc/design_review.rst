@@ -326,11 +326,61 @@ way, by a concrete failing case. They are listed below.
        ("Host Requests and Completions", Completion codes).
      - ``apb_1`` and ``tb_throughput_wrap``
    * - DR-22
-     - A request corrupted before its node and the same corruption of the
-       same byte of its response cancel in the corrected CRC-16, and the
-       response passes its check.
-     - low
-     - None in this revision. The rate, about 3e-10 a packet at one
-       corrupted byte in 10,000, is of the order of the CRC-16's own
-       undetected rate. Listed as a known issue.
-     - not covered by a test
+     - A node-local write, or a retry answered from the record, is answered
+       FINAL in place at the HEC. Payload byte 9 of the request is corrupted
+       by a value e before the node, so the node's CRC-16 check fails and
+       nothing is committed, but the response leaves with the FINAL status
+       and the syndrome of the request. The same e at byte 9 after the node
+       cancels it, and the controller completes a write the node never
+       applied. At one corrupted byte in 10,000 on every ring this is
+       expected within minutes of stress traffic.
+     - high
+     - A converting node sends the fresh CRC-16 of the bytes it sends, plus
+       the failure mark 0x5AC3 when the conversion was not verified. No
+       single byte error changes the check by 0x5AC3 ("Packet Format",
+       Payload Scrambling and CRC-16, and "Node Behaviour", Conversion).
+     - ``node_payload_twice`` (failed on the earlier design),
+       ``pkt_check.py`` for the mark, ``tb_integrity_local``,
+       ``tb_integrity_replay`` and ``tb_paired_errors_*``
+   * - DR-23
+     - APB writes node 5, register 0x0123, with data whose first plain
+       payload byte reads as FINAL ``OK``. Header byte 3 is corrupted by
+       0x10 before node 5 and again after it. Node 5 flips the kind, finds
+       the HEC bad and forwards the payload and CRC-16 unchanged. The
+       controller finds a good HEC, a good CRC-16 with the kind bits masked
+       out, and a matching response, and completes the write as done. A
+       lock move in mid-packet after byte 0 leaves the same kind of packet.
+     - high
+     - The CRC-16 covers the kind bits, so a request payload never checks
+       good under a response header. A conversion runs to byte 15 by the
+       node's own count, and is verified only with a good HEC, a good
+       received CRC-16 and SYNC at its phase from byte 0 to byte 14.
+       Otherwise its check bytes carry the failure mark.
+     - ``node_hdr_twice``, ``node_lock_move`` (both failed on the earlier
+       design), ``node_fresh_check``, ``txrx_kind_swap_*``,
+       ``tb_integrity_write``, ``tb_integrity_rmw`` and
+       ``tb_integrity_read``
+   * - DR-24
+     - A TAP request waits at a node whose instrument clock is stopped, and
+       255 more TAP requests are accepted. The next one takes the ticket of
+       the waiting request, and software cannot tell the two completions
+       apart.
+     - medium
+     - The TAP refuses a request whose next ticket is still outstanding,
+       until the Capture-DR that pops that completion ("Test Access
+       Port").
+     - ``tb_tap_ticket_wrap`` and ``tap_ticket_guard_*`` (all failed on the
+       earlier design)
+   * - DR-25
+     - A node is marked failed in the cycle in which another tag of its ring
+       reaches its last deadline. The ring kept the record with the lower
+       cause and counted the other as lost, so the ``NODE_FAILED`` record
+       never reached ``FAULT_HEAD`` although the log was empty.
+     - medium
+     - Each ring has a staging queue of eight records in front of the fault
+       FIFO. Records of one cycle enter it together in cause order, and one
+       record a ring moves to the FIFO every cycle. A record is lost only
+       when its staging queue or the FIFO is full ("Registers", Control and
+       status registers).
+     - ``ring_fault_meet_1`` (failed on the earlier design), ``errlog_1``,
+       ``errlog_2`` and the top-level ``tb_faultlog_*`` tests

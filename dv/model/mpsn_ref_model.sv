@@ -47,6 +47,57 @@ package mpsn_ref_pkg;
   endfunction
 
   // ===========================================================================
+  // Fault records
+  // ===========================================================================
+
+  localparam int FaultTimeout    = 1;
+  localparam int FaultNotSent    = 2;
+  localparam int FaultNodeFailed = 3;
+  localparam int FaultRingDown   = 4;
+  localparam int FaultSyncLost   = 5;
+  localparam int FaultNoRecord   = 6;
+  localparam int FaultPartial    = 7;
+  localparam int FaultBridge     = 8;
+  localparam int FaultFifoDepth  = 32;
+  localparam int FaultStageDepth = 8;
+
+  // A predicted record. Node or tag -1 is not predicted. The record arises
+  // between lo and hi, and its tag is held at least from held_from to
+  // held_to.
+  typedef struct {
+    int              id;
+    int              ring;
+    int              node;
+    int              tag;
+    int              cause;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned held_from;
+    longint unsigned held_to;
+    int              after;
+    string           what;
+  } fault_rec_t;
+
+  // A record read from FAULT_HEAD
+  typedef struct {
+    int ring;
+    int node;
+    int tag;
+    int cause;
+  } fault_seen_t;
+
+  function automatic string fault_cause_name(int cause);
+    string names [9] = '{"none", "TIMEOUT", "NOT_SENT", "NODE_FAILED", "RING_DOWN",
+                         "SYNC_LOST", "NO_RECORD", "PARTIAL", "BRIDGE"};
+    return (cause >= 1 && cause <= 8) ? names[cause] : $sformatf("cause %0d", cause);
+  endfunction
+
+  function automatic string fault_seen_str(fault_seen_t s);
+    return $sformatf("ring %0d node %0d tag %0d %s", s.ring, s.node, s.tag,
+                     fault_cause_name(s.cause));
+  endfunction
+
+  // ===========================================================================
   // One host request
   // ===========================================================================
 
@@ -118,6 +169,14 @@ package mpsn_ref_pkg;
     bit          other_hosts;
     int unsigned code_count [16];
 
+    // Fault log
+    bit          fault_track;
+    fault_rec_t  fault_expect [$];
+    int          fault_ids;
+    int          fault_timeouts [NumRings][MaxNodes];
+    bit          fault_failed   [NumRings][MaxNodes];
+    logic [9:0]  fault_irq;
+
     function new();
       reset_controller();
       for (int r = 0; r < NumRings; r++) begin
@@ -130,6 +189,15 @@ package mpsn_ref_pkg;
       clean       = 1'b1;
       probes_used = 1'b0;
       other_hosts = 1'b0;
+      fault_track = 1'b0;
+      fault_ids   = 0;
+      fault_irq   = '0;
+      for (int r = 0; r < NumRings; r++) begin
+        for (int n = 0; n < MaxNodes; n++) begin
+          fault_timeouts[r][n] = 0;
+          fault_failed[r][n]   = 1'b0;
+        end
+      end
       for (int c = 0; c < 16; c++) begin
         code_count[c] = 0;
       end
@@ -174,6 +242,18 @@ package mpsn_ref_pkg;
     function void csr_write(int offset, logic [31:0] data);
       if (csr_is_rw(offset)) begin
         csr_value[offset] = data & csr_mask[offset];
+      end
+
+      // FAILED[r] and IRQ_STATUS are write-one-to-clear
+      if (offset >= 12'h100 && offset < 12'h120) begin
+        for (int b = 0; b < 32; b++) begin
+          if (data[b]) begin
+            fault_failed[(offset - 12'h100) / 8][32 * ((offset / 4) % 2) + b] = 1'b0;
+          end
+        end
+      end
+      if (offset == 12'h300) begin
+        fault_irq = fault_irq & ~data[9:0];
       end
     endfunction
 
@@ -337,6 +417,9 @@ package mpsn_ref_pkg;
       bit    data_op;
       record_msg = "";
       code_count[t.code & 15]++;
+      if (fault_track) begin
+        fault_from_completion(t);
+      end
       if (((t.allowed >> t.code) & 1) == 0) begin
         return $sformatf("code %s not expected", code_name(t.code));
       end
@@ -701,6 +784,310 @@ package mpsn_ref_pkg;
         end
       end
       return "";
+    endfunction
+
+
+    // -------------------------------------------------------------------------
+    // Fault log
+    // -------------------------------------------------------------------------
+
+    function longint unsigned phase_budget();
+      return longint'(csr_field(12'h044) + 1) * longint'(csr_field(12'h040));
+    endfunction
+
+    function int fault_add(int r, int n, int tag, int cause, longint unsigned lo,
+                           longint unsigned hi, longint unsigned held_from,
+                           longint unsigned held_to, int after, string what);
+      fault_rec_t f;
+      f.id        = fault_ids++;
+      f.ring      = r;
+      f.node      = n;
+      f.tag       = tag;
+      f.cause     = cause;
+      f.lo        = lo;
+      f.hi        = hi;
+      f.held_from = held_from;
+      f.held_to   = held_to;
+      f.after     = after;
+      f.what      = what;
+      fault_expect.push_back(f);
+      return f.id;
+    endfunction
+
+    // Record of an event the testbench drives, such as a loss of SYNC
+    function int fault_event(int r, int cause, longint unsigned lo, longint unsigned hi,
+                             int after = -1, string what = "");
+      if (cause == FaultRingDown) begin
+        fault_irq[r] = 1'b1;
+      end
+      return fault_add(r, 0, 0, cause, lo, hi, 0, 0, after, what);
+    endfunction
+
+    // Tag of the last phase a host sent to a node between acceptance and
+    // completion. The test keeps other requests of the host off the node
+    // until the completion is read.
+    function int last_phase_tag(mpsn_txn t);
+      int tag;
+      tag = -1;
+      foreach (tx_req[t.ring][t.node][i]) begin
+        mon_pkt_t p;
+        p = tx_req[t.ring][t.node][i];
+        if (int'(p.hdr.host) == t.host && p.at >= t.push_at && p.at <= t.cpl_at) begin
+          tag = int'(p.hdr.tag);
+        end
+      end
+      return tag;
+    endfunction
+
+    // Last FINAL with one of the node codes that answered the host
+    function bit answer_of(mpsn_txn t, int codes, output mon_pkt_t answer);
+      bit found;
+      found = 1'b0;
+      foreach (rx_fin[t.ring][t.node][i]) begin
+        mon_pkt_t p;
+        p = rx_fin[t.ring][t.node][i];
+        if (int'(p.hdr.host) == t.host && p.at >= t.push_at && p.at <= t.cpl_at
+            && ((codes >> int'(p.plain[62:59])) & 1) != 0) begin
+          answer = p;
+          found  = 1'b1;
+        end
+      end
+      return found;
+    endfunction
+
+    function bit bcast_packet_of(mpsn_txn t, output mon_pkt_t packet);
+      foreach (tx_bc[t.ring][i]) begin
+        mon_pkt_t p;
+        p = tx_bc[t.ring][i];
+        if (int'(p.hdr.host) == t.host && int'(p.hdr.node) == t.node && !p.hdr.retry
+            && p.at >= t.push_at && p.at <= t.cpl_at) begin
+          packet = p;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Records a completion implies ("Registers", fault log causes), and the
+    // failed mark at FAIL_LIMIT consecutive timeouts
+    function void fault_from_completion(mpsn_txn t);
+      longint unsigned budget;
+      longint unsigned quarantine;
+      longint unsigned lo;
+      mon_pkt_t        p;
+      bit              unicast;
+      int              r;
+      int              n;
+      int              id;
+      int              limit;
+      string           what;
+      r          = t.ring;
+      n          = t.node;
+      budget     = phase_budget();
+      quarantine = longint'(csr_field(12'h048));
+      lo         = t.push_at + budget;
+      unicast    = t.op inside {OpRead, OpWrite, OpRmw, OpPoll};
+      what       = t.describe();
+      id         = -1;
+      case (t.code)
+        CplTimeout: begin
+          if (unicast) begin
+            id = fault_add(r, n, last_phase_tag(t), FaultTimeout, lo, t.cpl_at,
+                           t.cpl_at - budget, lo + quarantine, -1, what);
+          end
+        end
+        CplNotSent: begin
+          id = fault_add(r, n, -1, FaultNotSent, lo, t.cpl_at, t.cpl_at - budget, lo, -1, what);
+        end
+        CplNoRecord: begin
+          if (answer_of(t, 1 << NodeNoRecord, p)) begin
+            void'(fault_add(r, n, int'(p.hdr.tag), FaultNoRecord, p.at, t.cpl_at, 0, 0, -1,
+                            what));
+          end else begin
+            void'(fault_add(r, n, -1, FaultNoRecord, t.push_at, t.cpl_at, 0, 0, -1, what));
+          end
+        end
+        CplBridgeTmo, CplInstReset: begin
+          if (answer_of(t, (1 << NodeBridgeTmo) | (1 << NodeInstReset), p)) begin
+            void'(fault_add(r, n, int'(p.hdr.tag), FaultBridge, p.at, t.cpl_at, 0, 0, -1, what));
+          end else begin
+            void'(fault_add(r, n, -1, FaultBridge, t.push_at, t.cpl_at, 0, 0, -1, what));
+          end
+        end
+        CplPartial: begin
+          if (t.op == OpBroadcast) begin
+            if (bcast_packet_of(t, p)) begin
+              void'(fault_add(r, n, int'(p.hdr.tag), FaultPartial, p.at, t.cpl_at, 0, 0, -1,
+                              what));
+            end else begin
+              void'(fault_add(r, n, -1, FaultPartial, t.push_at, t.cpl_at, 0, 0, -1, what));
+            end
+          end
+        end
+        default: ;
+      endcase
+
+      // Consecutive timeouts of the node, which NOT_SENT leaves alone
+      if (!unicast) begin
+        return;
+      end
+      limit = csr_field(12'h04C);
+      if (t.code == CplTimeout) begin
+        fault_timeouts[r][n]++;
+        if (limit != 0 && fault_timeouts[r][n] >= limit && !fault_failed[r][n]) begin
+          fault_failed[r][n]   = 1'b1;
+          fault_timeouts[r][n] = 0;
+          fault_irq[4 + r]     = 1'b1;
+          void'(fault_add(r, n, -1, FaultNodeFailed, lo, t.cpl_at + 64, 0, 0, id,
+                          {"failed mark after ", what}));
+        end
+      end else if (t.code inside {CplOk, CplConflict, CplBusy, CplBridgeTmo, CplInstReset,
+                                  CplNoRecord, CplBadReg}) begin
+        fault_timeouts[r][n] = 0;
+      end
+    endfunction
+
+    function bit fault_fits(fault_rec_t f, fault_seen_t s);
+      return f.ring == s.ring && f.cause == s.cause && (f.node < 0 || f.node == s.node)
+          && (f.tag < 0 || f.tag == s.tag);
+    endfunction
+
+    function string fault_rec_str(fault_rec_t f);
+      return $sformatf("ring %0d node %s tag %s %s between %0d and %0d (%s)", f.ring,
+                       f.node < 0 ? "any" : $sformatf("%0d", f.node),
+                       f.tag < 0 ? "any" : $sformatf("%0d", f.tag), fault_cause_name(f.cause),
+                       f.lo, f.hi, f.what);
+    endfunction
+
+    // True when record a must leave the staging queues ahead of record b
+    function bit fault_before(fault_rec_t a, fault_rec_t b);
+      if (b.after == a.id) begin
+        return 1'b1;
+      end
+      if (a.ring == b.ring) begin
+        return a.hi < b.lo;
+      end
+      return a.hi + FaultStageDepth < b.lo;
+    endfunction
+
+    // Compares the records read from FAULT_HEAD and the FAULT_OVERFLOW count
+    // with the prediction since the last compare. The test reads nothing in
+    // between and no staging queue can fill, so the FIFO keeps the first 32
+    // records in time and the rest are lost. Returns the number of errors.
+    function int fault_compare(fault_seen_t seen [$], int overflow, string what);
+      int matched [$];
+      bit used    [];
+      int errors;
+      int lost;
+      errors = 0;
+      used   = new[fault_expect.size()];
+      lost   = (fault_expect.size() > FaultFifoDepth) ? fault_expect.size() - FaultFifoDepth : 0;
+
+      // Each record read takes the earliest prediction it fits
+      foreach (seen[i]) begin
+        int best;
+        best = -1;
+        foreach (fault_expect[k]) begin
+          if (!used[k] && fault_fits(fault_expect[k], seen[i])
+              && (best < 0 || fault_expect[k].lo < fault_expect[best].lo)) begin
+            best = k;
+          end
+        end
+        matched.push_back(best);
+        if (best < 0) begin
+          tb_error($sformatf("%s: fault record %0d (%s) was not predicted", what, i,
+                             fault_seen_str(seen[i])));
+          errors++;
+        end else begin
+          used[best] = 1'b1;
+        end
+      end
+
+      // Order within a ring follows time, and across rings once the staging
+      // delay is covered
+      for (int i = 0; i < seen.size(); i++) begin
+        for (int j = i + 1; j < seen.size(); j++) begin
+          if (matched[i] >= 0 && matched[j] >= 0
+              && fault_before(fault_expect[matched[j]], fault_expect[matched[i]])) begin
+            tb_error($sformatf("%s: fault record %0d (%s) read after record %0d (%s)", what, j,
+                               fault_rec_str(fault_expect[matched[j]]), i,
+                               fault_rec_str(fault_expect[matched[i]])));
+            errors++;
+          end
+        end
+      end
+
+      // A tag is not reused while held or in quarantine
+      for (int i = 0; i < seen.size(); i++) begin
+        for (int j = i + 1; j < seen.size(); j++) begin
+          fault_rec_t a;
+          fault_rec_t b;
+          if (matched[i] < 0 || matched[j] < 0) begin
+            continue;
+          end
+          a = fault_expect[matched[i]];
+          b = fault_expect[matched[j]];
+          if (a.ring == b.ring && seen[i].tag == seen[j].tag
+              && a.cause inside {FaultTimeout, FaultNotSent}
+              && b.cause inside {FaultTimeout, FaultNotSent}
+              && a.held_from < a.held_to && b.held_from < b.held_to
+              && a.held_from < b.held_to && b.held_from < a.held_to) begin
+            tb_error($sformatf("%s: records %0d and %0d name tag %0d of ring %0d for two phases that held it at once (%s; %s)",
+                               what, i, j, seen[i].tag, a.ring, a.what, b.what));
+            errors++;
+          end
+        end
+      end
+
+      // Lost records are the latest ones, counted in FAULT_OVERFLOW
+      foreach (fault_expect[k]) begin
+        if (used[k]) begin
+          continue;
+        end
+        if (lost == 0) begin
+          tb_error($sformatf("%s: predicted fault record missing: %s", what,
+                             fault_rec_str(fault_expect[k])));
+          errors++;
+          continue;
+        end
+        foreach (matched[i]) begin
+          if (matched[i] >= 0 && fault_before(fault_expect[k], fault_expect[matched[i]])) begin
+            tb_error($sformatf("%s: record %s lost, a later one kept: %s", what,
+                               fault_rec_str(fault_expect[k]),
+                               fault_rec_str(fault_expect[matched[i]])));
+            errors++;
+            break;
+          end
+        end
+      end
+      if (seen.size() != fault_expect.size() - lost) begin
+        tb_error($sformatf("%s: %0d fault records read, %0d predicted of which %0d kept", what,
+                           seen.size(), fault_expect.size(), fault_expect.size() - lost));
+        errors++;
+      end
+      if (overflow != lost) begin
+        tb_error($sformatf("%s: FAULT_OVERFLOW %0d, %0d records lost predicted", what, overflow,
+                           lost));
+        errors++;
+      end
+      if (fault_expect.size() > lost) begin
+        fault_irq[8] = 1'b1;
+      end
+      if (lost > 0) begin
+        fault_irq[9] = 1'b1;
+      end
+      tb_note($sformatf("%s: %0d fault records read, %0d predicted, %0d lost, FAULT_OVERFLOW %0d",
+                        what, seen.size(), fault_expect.size(), lost, overflow));
+      if (errors != 0) begin
+        foreach (seen[i]) begin
+          tb_note($sformatf("%s: record %0d read: %s", what, i, fault_seen_str(seen[i])));
+        end
+        foreach (fault_expect[k]) begin
+          tb_note($sformatf("%s: predicted: %s", what, fault_rec_str(fault_expect[k])));
+        end
+      end
+      fault_expect.delete();
+      return errors;
     endfunction
 
   endclass

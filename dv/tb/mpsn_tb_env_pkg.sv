@@ -259,6 +259,24 @@ package mpsn_tb_env_pkg;
     longint unsigned budget_worst [NumRings];
     logic [31:0]     desc_last  [int];
 
+    // Completion arrival at the APB host port, from CPL_LEVEL reads
+    longint unsigned cpl_seen_at [$];
+    int unsigned     cpl_arrived;
+    int unsigned     cpl_popped;
+    bit              level_watch;
+    bit              head_known;
+    longint unsigned head_at;
+
+    // Latency of every completion from its first transmission
+    int              latency_attempt [int];
+    int              latency_retry   [int];
+    longint unsigned latency_serial  [NumHostIds][NumRings][MaxNodes];
+    longint unsigned latency_ring    [NumRings];
+    longint unsigned latency_code    [16];
+    longint unsigned latency_limit   [16];
+    int unsigned     latency_count   [16];
+    int unsigned     latency_unsent  [16];
+
     // TAP host
     mpsn_jtag_driver jtag;
     mpsn_txn         tap_pending [int];
@@ -267,6 +285,8 @@ package mpsn_tb_env_pkg;
     int unsigned     tap_accepted;
     int unsigned     tap_refused;
     int unsigned     tap_completed;
+    int unsigned     tap_guard_refused;
+    mpsn_txn         tap_repeat  [int][$];
     bit              tap_core_reset_seen;
     packet_dr_t      tap_last_capture;
 
@@ -285,6 +305,7 @@ package mpsn_tb_env_pkg;
       tap_accepted        = 0;
       tap_refused         = 0;
       tap_completed       = 0;
+      tap_guard_refused   = 0;
       tap_core_reset_seen = 1'b0;
       reset_bcast_tracking(0);
       accepted     = 0;
@@ -295,6 +316,18 @@ package mpsn_tb_env_pkg;
       for (int r = 0; r < NumRings; r++) begin
         ok_writes[r]    = 0;
         budget_worst[r] = 0;
+        latency_ring[r] = 0;
+      end
+      cpl_arrived = 0;
+      cpl_popped  = 0;
+      level_watch = 1'b0;
+      head_known  = 1'b0;
+      head_at     = 0;
+      for (int c = 0; c < 16; c++) begin
+        latency_code[c]   = 0;
+        latency_limit[c]  = 0;
+        latency_count[c]  = 0;
+        latency_unsent[c] = 0;
       end
     endfunction
 
@@ -344,6 +377,8 @@ package mpsn_tb_env_pkg;
         tb_error($sformatf("ticket %0d reused while outstanding", t.ticket));
       end
       pending[t.ticket] = t;
+      latency_attempt[t.ticket] = model.csr_field(RegAttempt);
+      latency_retry[t.ticket]   = model.csr_field(RegRetry);
       if (t.op inside {OpRead, OpWrite, OpRmw, OpPoll}) begin
         node_order[t.ring][t.node].push_back(t);
       end
@@ -470,19 +505,181 @@ package mpsn_tb_env_pkg;
     // -------------------------------------------------------------------------
 
     task automatic pop_completion(output bit got);
-      logic [31:0] head;
-      logic [31:0] data;
+      logic [31:0]     head;
+      logic [31:0]     data;
+      longint unsigned arrival;
+      mpsn_txn         done;
+      if (budget_check && !level_watch) begin
+        level_watch = 1'b1;
+        fork
+          watch_level();
+        join_none
+      end
       csr_read(RegCplHead, head);
       got = head[31];
       if (!got) begin
         return;
       end
+      arrival = head_arrival();
       data = 32'h0;
       if (head[30]) begin
         csr_read(RegCplData, data);
       end
+      cpl_popped++;
+      head_known = 1'b0;
+      done = pending.exists(int'(head[7:0])) ? pending[int'(head[7:0])] : null;
       complete(int'(head[7:0]), int'(head[27:24]), int'(head[21:20]), head[30], data);
+      if (budget_check && done != null) begin
+        check_latency(done, arrival);
+      end
     endtask
+
+    // -------------------------------------------------------------------------
+    // Completion latency
+    // -------------------------------------------------------------------------
+
+    // CPL_LEVEL is read every few cycles while budgets are checked. Entries
+    // leave the FIFO in arrival order, so the read that first counts an entry
+    // bounds its arrival from above. An entry popped before any read counted
+    // it takes the time of its CPL_HEAD read.
+    task automatic watch_level();
+      logic [31:0] level;
+      while (budget_check) begin
+        csr_read(RegCplLevel, level);
+        while (cpl_arrived < cpl_popped + int'(level[7:0])) begin
+          cpl_seen_at.push_back(cycle);
+          cpl_arrived++;
+        end
+        repeat (8) @(posedge apb.vif.clk);
+      end
+      level_watch = 1'b0;
+    endtask
+
+    function longint unsigned head_arrival();
+      if (!head_known) begin
+        head_known = 1'b1;
+        if (cpl_seen_at.size() != 0) begin
+          head_at = cpl_seen_at.pop_front();
+        end else begin
+          head_at = cycle;
+          cpl_arrived++;
+        end
+      end
+      return head_at;
+    endfunction
+
+    // Budget of "Host Requests and Completions", Retry budget: every phase
+    // ends by (R+1) x T after its tag, acted on up to 16 cycles late, and the
+    // completion follows within 32 cycles. Phases are counted from the first
+    // transmission, and two ring round trips cover the gaps between phases.
+    function void check_latency(mpsn_txn t, longint unsigned at);
+      mon_pkt_t        req;
+      longint unsigned first;
+      longint unsigned last;
+      longint unsigned phase_time;
+      longint unsigned limit;
+      longint unsigned used;
+      int              phases;
+      int              allowed;
+      bit              sync;
+      bit              started;
+      bit              have_seq;
+      logic [6:0]      last_seq;
+      pkt_op_e         last_op;
+      pkt_op_e         opener;
+      int              attempt;
+      int              retry;
+      int              r;
+      int              n;
+      r = t.ring;
+      n = t.node;
+      if (!(t.op inside {OpRead, OpWrite, OpRmw, OpPoll})) begin
+        latency_unsent[t.code & 15]++;
+        return;
+      end
+      opener = (t.op == OpWrite) ? PktWrite : PktRead;
+
+      // Packets of this request, serialized per host and node
+      first    = 0;
+      last     = latency_serial[t.host][r][n];
+      phases   = 0;
+      sync     = 1'b0;
+      started  = 1'b0;
+      have_seq = 1'b0;
+      for (int i = 0; i < tx_req[r][n].size(); i++) begin
+        req = tx_req[r][n][i];
+        if (req.serial <= latency_serial[t.host][r][n] || int'(req.hdr.host) != t.host
+            || req.at < t.push_at || req.at > at) begin
+          continue;
+        end
+        if (!have_seq || req.hdr.seq != last_seq || req.hdr.op != last_op) begin
+          if (req.hdr.op == PktSync) begin
+            if (sync || started) begin
+              break;
+            end
+            sync = 1'b1;
+          end else if (!started) begin
+            if (req.hdr.op != opener) begin
+              break;
+            end
+            started = 1'b1;
+          end else if (!((t.op == OpRmw && req.hdr.op == PktCas)
+                         || (t.op == OpPoll && req.hdr.op == PktRead))) begin
+            break;
+          end
+          phases++;
+          have_seq = 1'b1;
+          last_seq = req.hdr.seq;
+          last_op  = req.hdr.op;
+          if (first == 0) begin
+            first = req.at;
+          end
+        end
+        last = req.serial;
+      end
+      latency_serial[t.host][r][n] = last;
+      if (first == 0) begin
+        latency_unsent[t.code & 15]++;
+        return;
+      end
+
+      attempt = model.csr_field(RegAttempt);
+      retry   = model.csr_field(RegRetry);
+      if (latency_attempt.exists(t.ticket) && latency_attempt[t.ticket] > attempt) begin
+        attempt = latency_attempt[t.ticket];
+      end
+      if (latency_retry.exists(t.ticket) && latency_retry[t.ticket] > retry) begin
+        retry = latency_retry[t.ticket];
+      end
+      phase_time = longint'(retry + 1) * attempt + 16;
+      case (t.op)
+        OpRmw:   allowed = 1 + model.csr_field(RegRmwLimit);
+        OpPoll:  allowed = 1;
+        default: allowed = 1;
+      endcase
+      allowed += sync;
+      if (t.op != OpPoll && phases > allowed) begin
+        tb_error($sformatf("%s code %s: %0d phases sent, the budget allows %0d", t.describe(),
+                           code_name(t.code), phases, allowed));
+      end
+      limit = longint'(allowed) * phase_time + 32 + 2 * ring_trip_max[r];
+      if (t.op == OpPoll) begin
+        limit += longint'(t.poll_timeout + 1) * model.csr_field(RegTickDiv);
+      end
+      used = at - first;
+      latency_count[t.code & 15]++;
+      if (used > latency_ring[r]) begin
+        latency_ring[r] = used;
+      end
+      if (used > latency_code[t.code & 15]) begin
+        latency_code[t.code & 15]  = used;
+        latency_limit[t.code & 15] = limit;
+      end
+      if (used > limit) begin
+        tb_error($sformatf("%s code %s: completed %0d cycles after its first packet at %0d, budget %0d for %0d phases",
+                           t.describe(), code_name(t.code), used, first, limit, allowed));
+      end
+    endfunction
 
     task automatic drain(int limit = 400000);
       bit              got;
@@ -832,13 +1029,12 @@ package mpsn_tb_env_pkg;
       if (host != HostTapId) begin
         tb_error($sformatf("TAP completion names host %0d", host));
       end
-      if (!tap_pending.exists(ticket)) begin
+      t = tap_take(ticket, ring);
+      if (t == null) begin
         tb_error($sformatf("TAP completion for ticket %0d, which is not outstanding, code %s",
                            ticket, code_name(code)));
         return;
       end
-      t = tap_pending[ticket];
-      tap_pending.delete(ticket);
       t.done     = 1'b1;
       t.code     = code;
       t.has_data = has_data;
@@ -874,6 +1070,35 @@ package mpsn_tb_env_pkg;
           tb_error($sformatf("%s code %s: %s", t.describe(), code_name(code), msg));
         end
       end
+    endfunction
+
+    // Request a completion belongs to. A ticket the TAP issued twice names
+    // more than one, and the ring of the completion picks among them.
+    function mpsn_txn tap_take(int ticket, int ring);
+      mpsn_txn t;
+      if (tap_pending.exists(ticket) && (tap_pending[ticket].ring == ring
+                                         || !tap_repeat.exists(ticket))) begin
+        t = tap_pending[ticket];
+        tap_pending.delete(ticket);
+        return t;
+      end
+      if (!tap_repeat.exists(ticket)) begin
+        return null;
+      end
+      foreach (tap_repeat[ticket][i]) begin
+        if (tap_repeat[ticket][i].ring == ring) begin
+          t = tap_repeat[ticket][i];
+          tap_repeat[ticket].delete(i);
+          break;
+        end
+      end
+      if (t == null) begin
+        t = tap_repeat[ticket].pop_front();
+      end
+      if (tap_repeat[ticket].size() == 0) begin
+        tap_repeat.delete(ticket);
+      end
+      return t;
     endfunction
 
     task automatic tap_lock();
@@ -931,10 +1156,16 @@ package mpsn_tb_env_pkg;
         t.push_at = offered_at;
         model.other_hosts = 1'b1;
         tap_next_ticket = (tap_next_ticket + 1) % 256;
+
+        // The TAP refuses a request whose ticket is still outstanding. One
+        // taken anyway is kept apart, so both completions can be matched.
         if (tap_pending.exists(t.ticket)) begin
-          tb_error($sformatf("TAP ticket %0d reused while outstanding", t.ticket));
+          tb_error($sformatf("TAP accepted a request on ticket %0d, outstanding for %s: %s",
+                             t.ticket, tap_pending[t.ticket].describe(), t.describe()));
+          tap_repeat[t.ticket].push_back(t);
+        end else begin
+          tap_pending[t.ticket] = t;
         end
-        tap_pending[t.ticket] = t;
         if (t.op inside {OpRead, OpWrite, OpRmw, OpPoll}) begin
           tap_order[t.ring][t.node].push_back(t);
         end
@@ -942,6 +1173,9 @@ package mpsn_tb_env_pkg;
         tb_debug($sformatf("TAP accepted %s", t.describe()));
       end else begin
         tap_refused++;
+        if (tap_pending.exists(tap_next_ticket)) begin
+          tap_guard_refused++;
+        end
       end
       tap_capture(captured);
     endtask
@@ -980,13 +1214,18 @@ package mpsn_tb_env_pkg;
       packet_dr_t      captured;
       longint unsigned start;
       start = cycle;
-      while (tap_pending.size() != 0) begin
+      while (tap_pending.size() != 0 || tap_repeat.size() != 0) begin
         tap_status(captured);
         if (cycle - start > limit) begin
           int key;
-          void'(tap_pending.first(key));
-          tb_error($sformatf("%0d TAP requests never completed, first %s", tap_pending.size(),
-                             tap_pending[key].describe()));
+          if (tap_pending.first(key)) begin
+            tb_error($sformatf("%0d TAP requests never completed, first %s",
+                               tap_pending.size() + tap_repeat.size(),
+                               tap_pending[key].describe()));
+          end else begin
+            tb_error($sformatf("%0d TAP requests on repeated tickets never completed",
+                               tap_repeat.size()));
+          end
           break;
         end
       end
@@ -1034,8 +1273,9 @@ package mpsn_tb_env_pkg;
       if (pending.size() != 0) begin
         tb_error($sformatf("%0d requests never completed", pending.size()));
       end
-      if (tap_pending.size() != 0) begin
-        tb_error($sformatf("%0d TAP requests never completed", tap_pending.size()));
+      if (tap_pending.size() != 0 || tap_repeat.size() != 0) begin
+        tb_error($sformatf("%0d TAP requests never completed",
+                           tap_pending.size() + tap_repeat.size()));
       end
       for (int r = 0; r < NumRings; r++) begin
         for (int n = 0; n < ring_nodes[r]; n++) begin
@@ -1055,6 +1295,18 @@ package mpsn_tb_env_pkg;
       for (int c = 0; c < 16; c++) begin
         if (model.code_count[c] != 0) begin
           $display("SUMMARY code %s %0d", code_name(c), model.code_count[c]);
+        end
+      end
+      for (int r = 0; r < NumRings; r++) begin
+        if (latency_ring[r] != 0) begin
+          $display("SUMMARY latency ring %0d worst %0d cycles", r, latency_ring[r]);
+        end
+      end
+      for (int c = 0; c < 16; c++) begin
+        if (latency_count[c] != 0 || latency_unsent[c] != 0) begin
+          $display("SUMMARY latency code %s worst %0d cycles of %0d allowed, %0d measured, %0d not measured",
+                   code_name(c), latency_code[c], latency_limit[c], latency_count[c],
+                   latency_unsent[c]);
         end
       end
     endfunction

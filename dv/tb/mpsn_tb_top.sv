@@ -16,6 +16,7 @@ module mpsn_tb_top #(
   import mpsn_tb_pkg::*;
   import mpsn_ref_pkg::*;
   import mpsn_tb_env_pkg::*;
+  import mpsn_pair_pkg::*;
 
   // ===========================================================================
   // Clocks and resets
@@ -295,7 +296,9 @@ module mpsn_tb_top #(
     apb_if.pprot   = 3'h0;
 
     // Link set-up that must hold from reset
+    pair_reset();
     setup_links(test_name);
+    setup_pair_links(test_name);
 
     // Reset is asserted with an edge, so asynchronous resets act before the
     // first clock edge

@@ -3001,6 +3001,9 @@ task automatic test_sync_after_timeout();
   env.drain();
 endtask
 
+`include "mpsn_tests_integrity.svh"
+`include "mpsn_tests_faultlog.svh"
+
 // =============================================================================
 // Test selection
 // =============================================================================
@@ -3034,6 +3037,14 @@ task automatic run_test(string name);
     "ctrl_reset_stale_record": test_ctrl_reset_stale_record();
     "ring_down_isolation":     test_ring_down_isolation();
     "sync_after_timeout":      test_sync_after_timeout();
-    default:         tb_error($sformatf("unknown test %s", name));
+    default: begin
+      bit found_integrity;
+      bit found_faultlog;
+      run_test_integrity(name, found_integrity);
+      run_test_faultlog(name, found_faultlog);
+      if (!found_integrity && !found_faultlog) begin
+        tb_error($sformatf("unknown test %s", name));
+      end
+    end
   endcase
 endtask
