@@ -9,6 +9,8 @@
 
 const
   HOSTS         : 2;
+  NODES         : 1;      -- nodes on the ring, in ring order
+  GROUPS        : 2;      -- broadcast groups, one for each set of nodes
   TAGS          : 1;      -- tags per host
   SEQ_MOD       : 2;      -- 1-bit sequence and broadcast numbers
   BWRAP         : 1;      -- broadcasts per synchronization, SEQ_MOD / 2
@@ -40,6 +42,9 @@ const
 
 type
   host_t  : 0..HOSTS-1;
+  node_t  : 0..NODES-1;
+  link_t  : 0..NODES;       -- link n enters node n, link NODES returns to the controller
+  grp_t   : 0..GROUPS-1;    -- node n is a member of group g when bit n of g is set
   tag_t   : 0..TAGS-1;
   seq_t   : 0..SEQ_MOD-1;
   req_t   : 0..MAX_REQS-1;
@@ -51,12 +56,13 @@ type
 
   pkt_t : record
     kind   : kind_t;
+    node   : node_t;         -- target of a request, source of an answer
     host   : host_t;
     tag    : tag_t;
     op     : op_t;
     retry  : boolean;
     seq    : seq_t;
-    member : boolean;        -- broadcast group holds the node
+    grp    : grp_t;          -- group of a broadcast
     w0     : val_t;          -- data or expected value
     w1     : val_t;          -- new value of a compare-and-write
     bprop  : seq_t;          -- proposed broadcast number of a sync op
@@ -73,7 +79,7 @@ type
     p : array [0..CHAN-1] of pkt_t;
   end;
 
-  hreq_t    : enum { R_WRITE, R_RMW, R_BCAST_IN, R_BCAST_OUT };
+  hreq_t    : enum { R_WRITE, R_RMW, R_BCAST };
   phase_t   : enum { P_SYNC, P_WRITE, P_READ, P_CAS, P_BCAST };
   tstate_t  : enum { T_FREE, T_WAIT, T_QUAR };
   verdict_t : enum { V_NONE, V_OPEN, V_DONE, V_NOT, V_UNKNOWN };
@@ -82,7 +88,9 @@ type
     next      : 0..MAX_REQS;
     active    : boolean;
     kind      : hreq_t;
+    grp       : grp_t;
     phase     : phase_t;
+    target    : node_t;     -- node of a unicast or sync phase
     has_tag   : boolean;
     tag       : tag_t;
     attempts  : 0..RETRY_LIMIT;
@@ -94,7 +102,8 @@ type
     bseq      : seq_t;
     bcount    : 0..BWRAP;   -- broadcasts since the last broadcast synchronization
     synced    : boolean;
-    bsynced   : boolean;
+    bsynced   : array [node_t] of boolean;
+    acked     : array [node_t] of boolean;
   end;
 
   rec_t : record
@@ -137,20 +146,19 @@ type
 -- ----------------------------------------------------------------------------
 
 var
-  up       : chan_t;                     -- controller to node
-  down     : chan_t;                     -- node to controller
+  ring     : array [link_t] of chan_t;
   ctl      : array [host_t] of ctl_t;
   tags     : array [host_t] of array [tag_t] of tstate_t;
   rst_quar : boolean;                    -- no allocation after a controller reset
-  rec      : array [host_t] of rec_t;
-  brec     : array [host_t] of brec_t;
-  qent     : array [host_t] of qent_t;
-  ins      : array [host_t] of ins_t;
-  stalled  : boolean;
-  orphan   : qent_t;                     -- access held across a node reset
-  ohost    : host_t;
-  reg      : val_t;
-  applied  : array [host_t] of array [req_t] of boolean;
+  rec      : array [node_t] of array [host_t] of rec_t;
+  brec     : array [node_t] of array [host_t] of brec_t;
+  qent     : array [node_t] of array [host_t] of qent_t;
+  ins      : array [node_t] of array [host_t] of ins_t;
+  stalled  : array [node_t] of boolean;
+  orphan   : array [node_t] of qent_t;   -- access held across a node reset
+  ohost    : array [node_t] of host_t;
+  reg      : array [node_t] of val_t;
+  applied  : array [node_t] of array [host_t] of array [req_t] of boolean;
   verdict  : array [host_t] of array [req_t] of verdict_t;
   cresets  : 0..CTRL_RESETS;
   nresets  : 0..NODE_RESETS;
@@ -175,6 +183,17 @@ begin
   if s = SEQ_MOD - 1 then return 0; else return s + 1; endif;
 end;
 
+function member(g : grp_t; n : node_t) : boolean;
+var rest : 0..GROUPS-1;
+begin
+  rest := g;
+  for i : node_t do
+    if i = n then return rest % 2 = 1; endif;
+    rest := rest / 2;
+  endfor;
+  return false;
+end;
+
 procedure push(var c : chan_t; p : pkt_t);
 begin
   assert c.n < CHAN "push to a full channel";
@@ -193,13 +212,12 @@ end;
 
 function on_ring(h : host_t; t : tag_t) : boolean;
 begin
-  for i : 0..CHAN-1 do
-    if i < up.n then
-      if up.p[i].host = h & up.p[i].tag = t then return true; endif;
-    endif;
-    if i < down.n then
-      if down.p[i].host = h & down.p[i].tag = t then return true; endif;
-    endif;
+  for l : link_t do
+    for i : 0..CHAN-1 do
+      if i < ring[l].n then
+        if ring[l].p[i].host = h & ring[l].p[i].tag = t then return true; endif;
+      endif;
+    endfor;
   endfor;
   return false;
 end;
@@ -207,40 +225,67 @@ end;
 -- an answer of the tag may still reach the controller within QUARANTINE_TIME
 function may_answer(h : host_t; t : tag_t) : boolean;
 begin
-  return on_ring(h, t)
-         | (ins[h].valid & ins[h].p.tag = t)
-         | (qent[h].valid & qent[h].tag = t & qent[h].st != Q_RAISED);
+  if on_ring(h, t) then return true; endif;
+  for n : node_t do
+    if (ins[n][h].valid & ins[n][h].p.tag = t)
+       | (qent[n][h].valid & qent[n][h].tag = t & qent[n][h].st != Q_RAISED) then
+      return true;
+    endif;
+  endfor;
+  return false;
 end;
 
-function writes(k : hreq_t) : boolean;
+-- the request must be applied at node n before it may be reported done
+function must_apply(h : host_t; n : node_t) : boolean;
 begin
-  return k = R_WRITE | k = R_RMW | k = R_BCAST_IN;
+  switch ctl[h].kind
+    case R_WRITE: return n = 0;
+    case R_RMW:   return n = 0;
+  else return member(ctl[h].grp, n);
+  endswitch;
+end;
+
+function all_bsynced(h : host_t) : boolean;
+begin
+  for n : node_t do
+    if !ctl[h].bsynced[n] then return false; endif;
+  endfor;
+  return true;
+end;
+
+function all_acked(h : host_t) : boolean;
+begin
+  for n : node_t do
+    if member(ctl[h].grp, n) & !ctl[h].acked[n] then return false; endif;
+  endfor;
+  return true;
 end;
 
 -- the ghost live flag goes down on every packet of an ended phase
 procedure retire(h : host_t);
 begin
-  for i : 0..CHAN-1 do
-    if i < up.n then
-      if up.p[i].host = h then up.p[i].live := false; endif;
-    endif;
-    if i < down.n then
-      if down.p[i].host = h then down.p[i].live := false; endif;
-    endif;
+  for l : link_t do
+    for i : 0..CHAN-1 do
+      if i < ring[l].n then
+        if ring[l].p[i].host = h then ring[l].p[i].live := false; endif;
+      endif;
+    endfor;
   endfor;
-  if ins[h].valid then ins[h].p.live := false; endif;
-  if qent[h].valid then qent[h].live := false; endif;
+  for n : node_t do
+    if ins[n][h].valid then ins[n][h].p.live := false; endif;
+    if qent[n][h].valid then qent[n][h].live := false; endif;
+  endfor;
 end;
 
--- ghost checks on the register
+-- ghost checks on the registers
 
-procedure apply_write(h : host_t; r : req_t);
+procedure apply_write(n : node_t; h : host_t; r : req_t);
 begin
-  if applied[h][r] then error "write applied twice"; endif;
+  if applied[n][h][r] then error "write applied twice"; endif;
   if verdict[h][r] = V_NOT then error "write applied after completion said not applied"; endif;
   if verdict[h][r] = V_NONE then error "write of a request never issued"; endif;
-  applied[h][r] := true;
-  reg := value_of(h, r);
+  applied[n][h][r] := true;
+  reg[n] := value_of(h, r);
 end;
 
 procedure complete(h : host_t; v : verdict_t);
@@ -248,14 +293,18 @@ var r : req_t;
 begin
   r := ctl[h].next - 1;
   if verdict[h][r] != V_OPEN then error "request completed twice"; endif;
-  if v = V_DONE & writes(ctl[h].kind) & !applied[h][r] then
-    error "write reported done but not applied";
-  endif;
-  if v = V_NOT & applied[h][r] then error "write reported not applied but applied"; endif;
+  for n : node_t do
+    if v = V_DONE & must_apply(h, n) & !applied[n][h][r] then
+      error "write reported done but not applied";
+    endif;
+    if v = V_NOT & applied[n][h][r] then error "write reported not applied but applied"; endif;
+  endfor;
   verdict[h][r] := v;
   ctl[h].active := false;
   undefine ctl[h].kind;
+  undefine ctl[h].grp;
   undefine ctl[h].phase;
+  undefine ctl[h].target;
   undefine ctl[h].cur_seq;
   undefine ctl[h].expect;
 end;
@@ -264,11 +313,23 @@ end;
 -- Controller
 -- ----------------------------------------------------------------------------
 
+-- A broadcast first synchronizes every node in ring order, a unicast request
+-- its own node (node 0).
 procedure first_phase(h : host_t);
 begin
-  if ctl[h].kind = R_BCAST_IN | ctl[h].kind = R_BCAST_OUT then
-    if ctl[h].bsynced then ctl[h].phase := P_BCAST; else ctl[h].phase := P_SYNC; endif;
+  if ctl[h].kind = R_BCAST then
+    if all_bsynced(h) then
+      ctl[h].phase := P_BCAST;
+      undefine ctl[h].target;
+    else
+      ctl[h].phase := P_SYNC;
+      ctl[h].target := NODES - 1;
+      for n : node_t do
+        if !ctl[h].bsynced[NODES - 1 - n] then ctl[h].target := NODES - 1 - n; endif;
+      endfor;
+    endif;
   else
+    ctl[h].target := 0;
     if !ctl[h].synced then ctl[h].phase := P_SYNC;
     elsif ctl[h].kind = R_WRITE then ctl[h].phase := P_WRITE;
     else ctl[h].phase := P_READ;
@@ -278,7 +339,7 @@ end;
 
 procedure unsync_bcast(h : host_t);
 begin
-  ctl[h].bsynced := false;
+  for n : node_t do ctl[h].bsynced[n] := false; endfor;
   ctl[h].bcount := 0;
 end;
 
@@ -291,6 +352,7 @@ begin
   ctl[h].attempts := 0;
   ctl[h].sent := 0;
   ctl[h].want_send := false;
+  for n : node_t do ctl[h].acked[n] := false; endfor;
 end;
 
 function op_of(ph : phase_t) : op_t;
@@ -315,6 +377,7 @@ begin
   p.seq := ctl[h].cur_seq;
   p.rid := ctl[h].next - 1;
   p.live := true;
+  if ctl[h].phase != P_BCAST then p.node := ctl[h].target; endif;
   switch ctl[h].phase
     case P_SYNC:
       p.kind := K_REQ;
@@ -330,7 +393,7 @@ begin
       p.w1 := value_of(h, ctl[h].next - 1);
     case P_BCAST:
       p.kind := K_BCAST;
-      p.member := ctl[h].kind = R_BCAST_IN;
+      p.grp := ctl[h].grp;
       p.w0 := value_of(h, ctl[h].next - 1);
   endswitch;
   return p;
@@ -361,15 +424,16 @@ begin
   endswitch;
 end;
 
-ruleset h : host_t; k : hreq_t do
+ruleset h : host_t; k : hreq_t; g : grp_t do
   rule "host issues a request"
     !ctl[h].active & ctl[h].next < reqs_of(h)
-    & ((h = 0 & BCAST_ON & (k = R_BCAST_IN | k = R_BCAST_OUT))
-       | ((h != 0 | H0_UNICAST) & (k = R_WRITE | k = R_RMW)))
+    & ((h = 0 & BCAST_ON & k = R_BCAST)
+       | ((h != 0 | H0_UNICAST) & (k = R_WRITE | k = R_RMW) & g = 0))
   ==>
   begin
     ctl[h].active := true;
     ctl[h].kind := k;
+    if k = R_BCAST then ctl[h].grp := g; endif;
     verdict[h][ctl[h].next] := V_OPEN;
     ctl[h].next := ctl[h].next + 1;
     first_phase(h);
@@ -394,7 +458,7 @@ ruleset h : host_t; t : tag_t do
         if FIX_BWRAP & ctl[h].bcount = BWRAP then
           -- every node is synchronized again before a number can be reused
           unsync_bcast(h);
-          ctl[h].phase := P_SYNC;
+          first_phase(h);
           ctl[h].cur_seq := ctl[h].seq;
         else
           ctl[h].bseq := next_seq(ctl[h].bseq);
@@ -424,10 +488,10 @@ end;
 
 ruleset h : host_t do
   rule "transmit"
-    ctl[h].active & ctl[h].has_tag & ctl[h].want_send & up.n < CHAN
+    ctl[h].active & ctl[h].has_tag & ctl[h].want_send & ring[0].n < CHAN
   ==>
   begin
-    push(up, build(h));
+    push(ring[0], build(h));
     ctl[h].want_send := false;
     if ctl[h].sent <= RETRY_LIMIT then ctl[h].sent := ctl[h].sent + 1; endif;
   end;
@@ -442,7 +506,7 @@ ruleset h : host_t do
     elsif ctl[h].phase = P_BCAST then
       end_tag(h, true);
       if FIX_TIMEOUT then unsync_bcast(h); endif;
-      if ctl[h].kind = R_BCAST_IN then complete(h, V_UNKNOWN); else complete(h, V_DONE); endif;
+      if ctl[h].grp != 0 then complete(h, V_UNKNOWN); else complete(h, V_DONE); endif;
     elsif ctl[h].sent = 0 then
       end_tag(h, false);
       if FIX_TIMEOUT then ctl[h].synced := false; endif;
@@ -456,47 +520,54 @@ ruleset h : host_t do
 endruleset;
 
 rule "controller receives"
-  down.n > 0
+  ring[NODES].n > 0
 ==>
 var p : pkt_t; h : host_t;
 begin
-  p := down.p[0];
-  remove(down, 0);
+  p := ring[NODES].p[0];
+  remove(ring[NODES], 0);
   h := p.host;
   switch p.kind
     case K_REQ:
       error "unserved request returned from a node in SYNC";
     case K_BCAST:
       if ctl[h].active & ctl[h].has_tag & ctl[h].tag = p.tag & ctl[h].phase = P_BCAST
-         & ctl[h].cur_seq = p.seq & ctl[h].kind = R_BCAST_OUT then
+         & ctl[h].cur_seq = p.seq & ctl[h].grp = 0 then
         if !p.live then error "returned broadcast of an earlier phase matched"; endif;
         end_tag(h, ctl[h].sent > 1);
         complete(h, V_DONE);
       endif;
     case K_ACK:
+      -- accepted once for each node
       if ctl[h].active & ctl[h].has_tag & ctl[h].tag = p.tag & ctl[h].phase = P_BCAST
-         & ctl[h].cur_seq = p.seq & ctl[h].kind = R_BCAST_IN then
+         & ctl[h].cur_seq = p.seq & member(ctl[h].grp, p.node) & !ctl[h].acked[p.node] then
         if !p.live then error "acknowledgement of an earlier phase matched"; endif;
-        end_tag(h, ctl[h].sent > 1);
         if p.code = C_OK | !FIX_ACK_CODE then
-          complete(h, V_DONE);
+          ctl[h].acked[p.node] := true;
+          if all_acked(h) then
+            end_tag(h, ctl[h].sent > 1);
+            complete(h, V_DONE);
+          endif;
         else
+          end_tag(h, ctl[h].sent > 1);
           unsync_bcast(h);
           complete(h, V_UNKNOWN);               -- PARTIAL
         endif;
       endif;
     case K_FINAL:
       if ctl[h].active & ctl[h].has_tag & ctl[h].tag = p.tag & ctl[h].phase != P_BCAST
-         & ctl[h].cur_seq = p.seq & op_of(ctl[h].phase) = p.op then
+         & ctl[h].target = p.node & ctl[h].cur_seq = p.seq & op_of(ctl[h].phase) = p.op then
         if tags[h][p.tag] != T_WAIT then error "response matched a tag that is not waiting"; endif;
         if !p.live then error "late response matched a later phase"; endif;
         end_tag(h, ctl[h].sent > 1);
         if ctl[h].phase = P_SYNC then
           if p.code != C_OK | !p.rvalid then error "sync op answered without a valid record"; endif;
-          ctl[h].seq := p.rseq;
-          ctl[h].synced := true;
-          ctl[h].bsynced := true;
-          ctl[h].bcount := 0;
+          if p.node = 0 then
+            ctl[h].seq := p.rseq;
+            ctl[h].synced := true;
+          endif;
+          ctl[h].bsynced[p.node] := true;
+          if all_bsynced(h) then ctl[h].bcount := 0; endif;
           first_phase(h);
         else
           final_answer(h, p.code, p.data);
@@ -506,23 +577,23 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
--- Node
+-- Nodes
 -- ----------------------------------------------------------------------------
 
-procedure set_rec(h : host_t; s : seq_t; o : op_t);
+procedure set_rec(n : node_t; h : host_t; s : seq_t; o : op_t);
 begin
-  rec[h].valid := true;
-  rec[h].seq := s;
-  if FIX_REC_OP then rec[h].op := o; else undefine rec[h].op; endif;
-  rec[h].done := false;
-  undefine rec[h].code;
-  undefine rec[h].data;
+  rec[n][h].valid := true;
+  rec[n][h].seq := s;
+  if FIX_REC_OP then rec[n][h].op := o; else undefine rec[n][h].op; endif;
+  rec[n][h].done := false;
+  undefine rec[n][h].code;
+  undefine rec[n][h].data;
 end;
 
-procedure refuse(h : host_t; s : seq_t; o : op_t; c : code_t);
+procedure refuse(n : node_t; h : host_t; s : seq_t; o : op_t; c : code_t);
 begin
-  set_rec(h, s, o);
-  if FIX_REFUSAL then rec[h].done := true; rec[h].code := c; rec[h].data := 0; endif;
+  set_rec(n, h, s, o);
+  if FIX_REFUSAL then rec[n][h].done := true; rec[n][h].code := c; rec[n][h].data := 0; endif;
 end;
 
 function answer(p : pkt_t; k : kind_t; c : code_t) : pkt_t;
@@ -533,7 +604,7 @@ begin
   undefine q.w0;
   undefine q.w1;
   undefine q.bprop;
-  undefine q.member;
+  undefine q.grp;
   undefine q.data;
   q.code := c;
   return q;
@@ -547,263 +618,272 @@ begin
   return q;
 end;
 
-procedure enqueue(h : host_t; p : pkt_t);
+procedure enqueue(n : node_t; h : host_t; p : pkt_t);
 begin
-  qent[h].valid := true;
-  qent[h].st := Q_WAIT;
-  qent[h].bcast := p.kind = K_BCAST;
-  qent[h].op := p.op;
-  qent[h].seq := p.seq;
-  qent[h].tag := p.tag;
-  if p.op = OP_READ then undefine qent[h].w0; else qent[h].w0 := p.w0; endif;
-  if p.op = OP_CAS then qent[h].w1 := p.w1; else undefine qent[h].w1; endif;
-  qent[h].rid := p.rid;
-  qent[h].live := p.live;
+  qent[n][h].valid := true;
+  qent[n][h].st := Q_WAIT;
+  qent[n][h].bcast := p.kind = K_BCAST;
+  qent[n][h].op := p.op;
+  qent[n][h].seq := p.seq;
+  qent[n][h].tag := p.tag;
+  if p.op = OP_READ then undefine qent[n][h].w0; else qent[n][h].w0 := p.w0; endif;
+  if p.op = OP_CAS then qent[n][h].w1 := p.w1; else undefine qent[n][h].w1; endif;
+  qent[n][h].rid := p.rid;
+  qent[n][h].live := p.live;
 end;
 
 -- PENDING answers are not carried back, because the controller only counts them.
-procedure node_request(p : pkt_t);
+procedure node_request(n : node_t; p : pkt_t);
 var h : host_t; q : pkt_t;
 begin
   h := p.host;
-  if p.op = OP_SYNC & FIX_SYNC_BUSY & qent[h].valid then
+  if p.op = OP_SYNC & FIX_SYNC_BUSY & qent[n][h].valid then
     -- rule 1, PENDING
   elsif p.op = OP_SYNC then
     if FIX_SYNC_BUSY then
-      undefine ins[h];
-      ins[h].valid := false;
+      undefine ins[n][h];
+      ins[n][h].valid := false;
     endif;
-    if !rec[h].valid then set_rec(h, p.seq, OP_SYNC); endif;
-    brec[h].valid := true;
-    brec[h].seq := p.bprop;
-    brec[h].applied := false;
+    if !rec[n][h].valid then set_rec(n, h, p.seq, OP_SYNC); endif;
+    brec[n][h].valid := true;
+    brec[n][h].seq := p.bprop;
+    brec[n][h].applied := false;
     q := answer(p, K_FINAL, C_OK);
-    q.rvalid := rec[h].valid;
-    q.rseq := rec[h].seq;
-    push(down, q);
-  elsif qent[h].valid & !qent[h].bcast & qent[h].seq = p.seq then
+    q.rvalid := rec[n][h].valid;
+    q.rseq := rec[n][h].seq;
+    push(ring[n + 1], q);
+  elsif qent[n][h].valid & !qent[n][h].bcast & qent[n][h].seq = p.seq then
     -- rule 2, PENDING
-    if !rec[h].valid then
-      set_rec(h, p.seq, p.op);
+    if !rec[n][h].valid then
+      set_rec(n, h, p.seq, p.op);
     else
-      rec[h].seq := p.seq;
-      if FIX_REC_OP then rec[h].op := p.op; endif;
+      rec[n][h].seq := p.seq;
+      if FIX_REC_OP then rec[n][h].op := p.op; endif;
     endif;
-  elsif p.retry & !rec[h].valid then
-    push(down, answer(p, K_FINAL, C_NORECORD));
-  elsif p.retry & rec[h].seq = p.seq & (!FIX_REC_OP | rec[h].op = p.op) & rec[h].done then
-    push(down, replay(p, rec[h].code, rec[h].data));
-  elsif qent[h].valid then
-    refuse(h, p.seq, p.op, C_BUSY);
-    push(down, answer(p, K_FINAL, C_BUSY));
-  elsif stalled then
-    refuse(h, p.seq, p.op, C_STALLED);
-    push(down, answer(p, K_FINAL, C_STALLED));
+  elsif p.retry & !rec[n][h].valid then
+    push(ring[n + 1], answer(p, K_FINAL, C_NORECORD));
+  elsif p.retry & rec[n][h].seq = p.seq & (!FIX_REC_OP | rec[n][h].op = p.op)
+        & rec[n][h].done then
+    push(ring[n + 1], replay(p, rec[n][h].code, rec[n][h].data));
+  elsif qent[n][h].valid then
+    refuse(n, h, p.seq, p.op, C_BUSY);
+    push(ring[n + 1], answer(p, K_FINAL, C_BUSY));
+  elsif stalled[n] then
+    refuse(n, h, p.seq, p.op, C_STALLED);
+    push(ring[n + 1], answer(p, K_FINAL, C_STALLED));
   else
-    set_rec(h, p.seq, p.op);
-    enqueue(h, p);
+    set_rec(n, h, p.seq, p.op);
+    enqueue(n, h, p);
   endif;
 end;
 
--- a broadcast to a group that holds the node is answered by its acknowledgement
-procedure node_broadcast(p : pkt_t);
-var h : host_t;
+-- A member answers a broadcast by its acknowledgement. The last node drops a
+-- broadcast that has members, because the controller ignores its return.
+procedure node_broadcast(n : node_t; p : pkt_t);
+var h : host_t; in_group : boolean;
 begin
   h := p.host;
-  if p.retry & !brec[h].valid then
-    if p.member & !ins[h].valid then
-      ins[h].valid := true;
-      ins[h].p := answer(p, K_ACK, C_NORECORD);
+  in_group := member(p.grp, n);
+  if p.retry & !brec[n][h].valid then
+    if in_group & !ins[n][h].valid then
+      ins[n][h].valid := true;
+      ins[n][h].p := answer(p, K_ACK, C_NORECORD);
+      ins[n][h].p.node := n;
     endif;
-  elsif brec[h].valid & brec[h].seq = p.seq & brec[h].applied then
-    if p.member & !ins[h].valid then
-      ins[h].valid := true;
-      ins[h].p := answer(p, K_ACK, C_OK);
+  elsif brec[n][h].valid & brec[n][h].seq = p.seq & brec[n][h].applied then
+    if in_group & !ins[n][h].valid then
+      ins[n][h].valid := true;
+      ins[n][h].p := answer(p, K_ACK, C_OK);
+      ins[n][h].p.node := n;
     endif;
   else
-    brec[h].valid := true;
-    brec[h].seq := p.seq;
-    brec[h].applied := false;
-    if p.member & !qent[h].valid then enqueue(h, p); endif;
+    brec[n][h].valid := true;
+    brec[n][h].seq := p.seq;
+    brec[n][h].applied := false;
+    if in_group & !qent[n][h].valid then enqueue(n, h, p); endif;
   endif;
-  if !p.member then push(down, p); endif;
+  if n < NODES - 1 | p.grp = 0 then push(ring[n + 1], p); endif;
 end;
 
-rule "node takes a packet"
-  up.n > 0 & down.n < CHAN
-==>
-var p : pkt_t;
-begin
-  p := up.p[0];
-  remove(up, 0);
-  switch p.kind
-    case K_REQ:   node_request(p);
-    case K_BCAST: node_broadcast(p);
-  else error "node received an unexpected packet kind";
-  endswitch;
-end;
+ruleset n : node_t do
+  rule "node takes a packet"
+    ring[n].n > 0 & ring[n + 1].n < CHAN
+  ==>
+  var p : pkt_t;
+  begin
+    p := ring[n].p[0];
+    remove(ring[n], 0);
+    switch p.kind
+      case K_REQ:
+        if p.node = n then node_request(n, p); else push(ring[n + 1], p); endif;
+      case K_BCAST:
+        node_broadcast(n, p);
+    else
+      -- answers of earlier nodes pass unchanged
+      if n = 0 then error "node received an unexpected packet kind"; endif;
+      push(ring[n + 1], p);
+    endswitch;
+  end;
+endruleset;
 
-ruleset h : host_t do
+ruleset n : node_t; h : host_t do
   rule "node inserts a response"
-    ins[h].valid & down.n < CHAN
+    ins[n][h].valid & ring[n + 1].n < CHAN
   ==>
   begin
-    push(down, ins[h].p);
-    undefine ins[h];
-    ins[h].valid := false;
+    push(ring[n + 1], ins[n][h].p);
+    undefine ins[n][h];
+    ins[n][h].valid := false;
   end;
 
   rule "insertion limit drops a response"
-    ins[h].valid & losses < LOSSES
+    ins[n][h].valid & losses < LOSSES
   ==>
   begin
     losses := losses + 1;
-    undefine ins[h];
-    ins[h].valid := false;
+    undefine ins[n][h];
+    ins[n][h].valid := false;
   end;
 endruleset;
 
 -- ----------------------------------------------------------------------------
--- Instrument bridge
+-- Instrument bridges
 -- ----------------------------------------------------------------------------
 
-function bridge_busy() : boolean;
+function bridge_busy(n : node_t) : boolean;
 begin
-  if orphan.valid then return true; endif;
+  if orphan[n].valid then return true; endif;
   for h : host_t do
-    if qent[h].valid & qent[h].st != Q_WAIT then return true; endif;
+    if qent[n][h].valid & qent[n][h].st != Q_WAIT then return true; endif;
   endfor;
   return false;
 end;
 
 -- result crosses back to the ring side
-procedure finish(h : host_t; c : code_t; d : val_t);
+procedure finish(n : node_t; h : host_t; c : code_t; d : val_t);
 var p : pkt_t;
 begin
-  stalled := false;
+  stalled[n] := false;
   undefine p;
+  p.node := n;
   p.host := h;
-  p.tag := qent[h].tag;
-  p.op := qent[h].op;
+  p.tag := qent[n][h].tag;
+  p.op := qent[n][h].op;
   p.retry := false;
-  p.seq := qent[h].seq;
-  p.rid := qent[h].rid;
-  p.live := qent[h].live;
+  p.seq := qent[n][h].seq;
+  p.rid := qent[n][h].rid;
+  p.live := qent[n][h].live;
   p.code := c;
-  if qent[h].bcast then
+  if qent[n][h].bcast then
     p.kind := K_ACK;
-    if brec[h].valid & brec[h].seq = qent[h].seq & c = C_OK then brec[h].applied := true; endif;
-    if c = C_OK then undefine ins[h]; ins[h].valid := true; ins[h].p := p; endif;
+    if brec[n][h].valid & brec[n][h].seq = qent[n][h].seq & c = C_OK then
+      brec[n][h].applied := true;
+    endif;
+    if c = C_OK then undefine ins[n][h]; ins[n][h].valid := true; ins[n][h].p := p; endif;
   else
     p.kind := K_FINAL;
     p.data := d;
-    if rec[h].valid & (rec[h].seq = qent[h].seq | !FIX_DONE_SEQ) then
-      rec[h].done := true;
-      rec[h].code := c;
-      rec[h].data := d;
+    if rec[n][h].valid & (rec[n][h].seq = qent[n][h].seq | !FIX_DONE_SEQ) then
+      rec[n][h].done := true;
+      rec[n][h].code := c;
+      rec[n][h].data := d;
     endif;
-    undefine ins[h];
-    ins[h].valid := true;
-    ins[h].p := p;
+    undefine ins[n][h];
+    ins[n][h].valid := true;
+    ins[n][h].p := p;
   endif;
-  undefine qent[h];
-  qent[h].valid := false;
+  undefine qent[n][h];
+  qent[n][h].valid := false;
 end;
 
-ruleset h : host_t do
+ruleset n : node_t; h : host_t do
   rule "bridge takes an access"
-    qent[h].valid & qent[h].st = Q_WAIT & !bridge_busy() & !stalled
+    qent[n][h].valid & qent[n][h].st = Q_WAIT & !bridge_busy(n) & !stalled[n]
   ==>
   begin
-    qent[h].st := Q_HANDED;
+    qent[n][h].st := Q_HANDED;
   end;
 
   rule "instrument raises the access"
-    qent[h].valid & qent[h].st = Q_HANDED & !stalled
+    qent[n][h].valid & qent[n][h].st = Q_HANDED & !stalled[n]
   ==>
   begin
-    qent[h].st := Q_RAISED;
+    qent[n][h].st := Q_RAISED;
   end;
 
   rule "instrument acknowledges"
-    qent[h].valid & qent[h].st = Q_RAISED
+    qent[n][h].valid & qent[n][h].st = Q_RAISED
   ==>
   var old : val_t;
   begin
-    old := reg;
-    switch qent[h].op
+    old := reg[n];
+    switch qent[n][h].op
       case OP_READ:
-        finish(h, C_OK, old);
+        finish(n, h, C_OK, old);
       case OP_CAS:
-        if reg = qent[h].w0 then
-          apply_write(h, qent[h].rid);
-          finish(h, C_OK, old);
+        if reg[n] = qent[n][h].w0 then
+          apply_write(n, h, qent[n][h].rid);
+          finish(n, h, C_OK, old);
         else
-          finish(h, C_MISMATCH, old);
+          finish(n, h, C_MISMATCH, old);
         endif;
     else
-      apply_write(h, qent[h].rid);
-      finish(h, C_OK, 0);
+      apply_write(n, h, qent[n][h].rid);
+      finish(n, h, C_OK, 0);
     endswitch;
   end;
 
   rule "bridge timeout raises the abort"
-    qent[h].valid & qent[h].st != Q_WAIT & !stalled
+    qent[n][h].valid & qent[n][h].st != Q_WAIT & !stalled[n]
   ==>
   begin
-    stalled := true;
+    stalled[n] := true;
   end;
 
   rule "abort confirmed before the access was raised"
-    qent[h].valid & qent[h].st = Q_HANDED & stalled
+    qent[n][h].valid & qent[n][h].st = Q_HANDED & stalled[n]
   ==>
   begin
-    finish(h, C_BTIMEOUT, 0);
+    finish(n, h, C_BTIMEOUT, 0);
   end;
 endruleset;
 
-rule "instrument acknowledges the held access"
-  orphan.valid
-==>
-begin
-  if orphan.op = OP_CAS then
-    if reg = orphan.w0 then apply_write(ohost, orphan.rid); endif;
-  elsif orphan.op != OP_READ then
-    apply_write(ohost, orphan.rid);
-  endif;
-  undefine orphan;
-  orphan.valid := false;
-  undefine ohost;
-end;
+ruleset n : node_t do
+  rule "instrument acknowledges the held access"
+    orphan[n].valid
+  ==>
+  begin
+    if orphan[n].op = OP_CAS then
+      if reg[n] = orphan[n].w0 then apply_write(n, ohost[n], orphan[n].rid); endif;
+    elsif orphan[n].op != OP_READ then
+      apply_write(n, ohost[n], orphan[n].rid);
+    endif;
+    undefine orphan[n];
+    orphan[n].valid := false;
+    undefine ohost[n];
+  end;
 
-rule "held access is never raised"
-  orphan.valid & orphan.st = Q_HANDED
-==>
-begin
-  undefine orphan;
-  orphan.valid := false;
-  undefine ohost;
-end;
+  rule "held access is never raised"
+    orphan[n].valid & orphan[n].st = Q_HANDED
+  ==>
+  begin
+    undefine orphan[n];
+    orphan[n].valid := false;
+    undefine ohost[n];
+  end;
+endruleset;
 
 -- ----------------------------------------------------------------------------
 -- Ring faults and resets
 -- ----------------------------------------------------------------------------
 
-ruleset i : 0..CHAN-1 do
-  rule "packet lost before the node"
-    i < up.n & losses < LOSSES
+ruleset l : link_t; i : 0..CHAN-1 do
+  rule "packet lost"
+    i < ring[l].n & losses < LOSSES
   ==>
   begin
     losses := losses + 1;
-    remove(up, i);
-  end;
-
-  rule "packet lost after the node"
-    i < down.n & losses < LOSSES
-  ==>
-  begin
-    losses := losses + 1;
-    remove(down, i);
+    remove(ring[l], i);
   end;
 endruleset;
 
@@ -820,7 +900,9 @@ ruleset s : seq_t do
       retire(h);
       ctl[h].active := false;
       undefine ctl[h].kind;
+      undefine ctl[h].grp;
       undefine ctl[h].phase;
+      undefine ctl[h].target;
       undefine ctl[h].cur_seq;
       undefine ctl[h].expect;
       ctl[h].has_tag := false;
@@ -832,35 +914,40 @@ ruleset s : seq_t do
       ctl[h].bseq := s;
       ctl[h].bcount := 0;
       ctl[h].synced := false;
-      ctl[h].bsynced := false;
+      for n : node_t do
+        ctl[h].bsynced[n] := false;
+        ctl[h].acked[n] := false;
+      endfor;
       for t : tag_t do tags[h][t] := T_FREE; endfor;
     endfor;
     rst_quar := FIX_RST_QUAR;
   end;
 endruleset;
 
-rule "node reset"
-  nresets < NODE_RESETS
-==>
-begin
-  nresets := nresets + 1;
-  for h : host_t do
-    if qent[h].valid & qent[h].st != Q_WAIT then
-      orphan := qent[h];
-      undefine orphan.live;
-      ohost := h;
-    endif;
-    undefine qent[h];
-    qent[h].valid := false;
-    undefine rec[h];
-    rec[h].valid := false;
-    undefine brec[h];
-    brec[h].valid := false;
-    undefine ins[h];
-    ins[h].valid := false;
-  endfor;
-  stalled := false;
-end;
+ruleset n : node_t do
+  rule "node reset"
+    nresets < NODE_RESETS
+  ==>
+  begin
+    nresets := nresets + 1;
+    for h : host_t do
+      if qent[n][h].valid & qent[n][h].st != Q_WAIT then
+        orphan[n] := qent[n][h];
+        undefine orphan[n].live;
+        ohost[n] := h;
+      endif;
+      undefine qent[n][h];
+      qent[n][h].valid := false;
+      undefine rec[n][h];
+      rec[n][h].valid := false;
+      undefine brec[n][h];
+      brec[n][h].valid := false;
+      undefine ins[n][h];
+      ins[n][h].valid := false;
+    endfor;
+    stalled[n] := false;
+  end;
+endruleset;
 
 -- ----------------------------------------------------------------------------
 -- Start and properties
@@ -868,10 +955,10 @@ end;
 
 startstate
 begin
-  undefine up;
-  up.n := 0;
-  undefine down;
-  down.n := 0;
+  for l : link_t do
+    undefine ring[l];
+    ring[l].n := 0;
+  endfor;
   for h : host_t do
     undefine ctl[h];
     ctl[h].next := 0;
@@ -884,27 +971,36 @@ begin
     ctl[h].bseq := 0;
     ctl[h].bcount := 0;
     ctl[h].synced := false;
-    ctl[h].bsynced := false;
+    for n : node_t do
+      ctl[h].bsynced[n] := false;
+      ctl[h].acked[n] := false;
+    endfor;
     for t : tag_t do tags[h][t] := T_FREE; endfor;
-    undefine rec[h];
-    rec[h].valid := false;
-    undefine brec[h];
-    brec[h].valid := false;
-    undefine qent[h];
-    qent[h].valid := false;
-    undefine ins[h];
-    ins[h].valid := false;
     for r : req_t do
-      applied[h][r] := false;
       verdict[h][r] := V_NONE;
     endfor;
   endfor;
+  for n : node_t do
+    for h : host_t do
+      undefine rec[n][h];
+      rec[n][h].valid := false;
+      undefine brec[n][h];
+      brec[n][h].valid := false;
+      undefine qent[n][h];
+      qent[n][h].valid := false;
+      undefine ins[n][h];
+      ins[n][h].valid := false;
+      for r : req_t do
+        applied[n][h][r] := false;
+      endfor;
+    endfor;
+    undefine orphan[n];
+    orphan[n].valid := false;
+    undefine ohost[n];
+    stalled[n] := false;
+    reg[n] := 0;
+  endfor;
   rst_quar := false;
-  undefine orphan;
-  orphan.valid := false;
-  undefine ohost;
-  stalled := false;
-  reg := 0;
   cresets := 0;
   nresets := 0;
   losses := 0;
