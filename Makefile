@@ -246,3 +246,26 @@ pnr-gl-mpsn_node: pnr-synth-mpsn_node
 pnr-gl-routed-mpsn_node:
 	@test -f $(call pnr_results,mpsn_node)/6_final.v || { echo "pnr: run make pnr-layout-mpsn_node first"; exit 1; }
 	$(call gl_run,$(call pnr_results,mpsn_node)/6_final.v,gl_routed)
+
+# =============================================================================
+# Controller netlist test
+# =============================================================================
+
+# A top-level test (dv/unit/ctrl_gl) on the synthesized controller with RTL
+# nodes, from unknown state. It is not part of CI.
+GL_CTRL_DIR   = $(abspath $(BUILD_DIR))/gl/mpsn_ctrl
+GL_CTRL_TEST ?= directed
+GL_CTRL_LOG   = $(GL_CTRL_DIR)/$(GL_CTRL_TEST).log
+.PHONY: gl-ctrl
+
+gl-ctrl: synth-mpsn_ctrl
+	mkdir -p $(GL_CTRL_DIR)
+	$(GL_SIM) $(call gl_sim_opts,dv/unit/ctrl_gl/files.f,$(BUILD_DIR)/synth/mpsn_ctrl/mpsn_ctrl.v,mpsn_ctrl_gl_tb,1) \
+	  +TEST=$(GL_CTRL_TEST) > $(GL_CTRL_LOG) 2>&1 || { tail -20 $(GL_CTRL_LOG); exit 1; }
+	@if grep -Eq '$(GL_FAIL)' $(GL_CTRL_LOG) || ! grep -q '^TEST PASSED' $(GL_CTRL_LOG); then \
+	  tail -20 $(GL_CTRL_LOG); \
+	  echo "gl-ctrl: controller netlist test $(GL_CTRL_TEST) failed"; \
+	  exit 1; \
+	fi
+	@grep '^NOTE    control outputs' $(GL_CTRL_LOG)
+	@echo "gl-ctrl: controller netlist test $(GL_CTRL_TEST) passed"
