@@ -3003,6 +3003,7 @@ endtask
 
 `include "mpsn_tests_integrity.svh"
 `include "mpsn_tests_faultlog.svh"
+`include "mpsn_tests_release.svh"
 
 // =============================================================================
 // Test selection
@@ -3040,9 +3041,11 @@ task automatic run_test(string name);
     default: begin
       bit found_integrity;
       bit found_faultlog;
+      bit found_release;
       run_test_integrity(name, found_integrity);
       run_test_faultlog(name, found_faultlog);
-      if (!found_integrity && !found_faultlog) begin
+      run_test_release(name, found_release);
+      if (!found_integrity && !found_faultlog && !found_release) begin
         tb_error($sformatf("unknown test %s", name));
       end
     end
