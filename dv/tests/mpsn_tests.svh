@@ -3004,6 +3004,7 @@ endtask
 `include "mpsn_tests_integrity.svh"
 `include "mpsn_tests_faultlog.svh"
 `include "mpsn_tests_release.svh"
+`include "mpsn_tests_gaps.svh"
 
 // =============================================================================
 // Test selection
@@ -3042,10 +3043,12 @@ task automatic run_test(string name);
       bit found_integrity;
       bit found_faultlog;
       bit found_release;
+      bit found_gaps;
       run_test_integrity(name, found_integrity);
       run_test_faultlog(name, found_faultlog);
       run_test_release(name, found_release);
-      if (!found_integrity && !found_faultlog && !found_release) begin
+      run_test_gaps(name, found_gaps);
+      if (!found_integrity && !found_faultlog && !found_release && !found_gaps) begin
         tb_error($sformatf("unknown test %s", name));
       end
     end
