@@ -52,7 +52,7 @@ SIM_FAIL   = ^(ERROR|FATAL):
 # in a rerun ({reset} is 0). The C++ is compiled without optimization, which
 # builds the large testbenches several times faster.
 VERILATOR_COVERAGE ?= verilator_coverage
-COV_BUILD    = $(VERILATOR) --binary --timing --assert --coverage-line \
+COV_BUILD    = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
                --x-assign unique --x-initial unique --timescale 1ns/1ps \
                -Wno-fatal -Wno-lint -Wno-style \
                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
