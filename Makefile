@@ -108,11 +108,13 @@ mutants:
 	  --sim '$(SIM) $(SIM_FLAGS)' --dut '$(SIM_DUT)' --fail-pattern '$(SIM_FAIL)' \
 	  --out $(abspath $(BUILD_DIR))/mutants $(MUTANTS)
 
-# Line and branch coverage of the RTL over the CI tests, against 90 %
+# Line and branch coverage of the RTL over the CI tests, against 90 %, and
+# the test plan's cover points, each hit or waived
 .PHONY: coverage
 coverage:
 	$(PYTHON) dv/coverage/run.py --list dv/tests.list --jobs $(JOBS) --target 90 \
 	  --exclusions dv/coverage/exclusions.txt --out $(abspath $(BUILD_DIR))/coverage \
+	  --covers dv/coverage --cover-waivers dv/coverage/cover_waivers.txt \
 	  --build '$(COV_BUILD)' --run '$(COV_RUN)' --merge '$(COV_MERGE)' \
 	  --annotate '$(COV_ANNOTATE)' $(TESTS)
 

@@ -59,7 +59,8 @@ def build(key, args):
         with open(log_path, "w", encoding="utf-8") as log:
             log.write(f"file list {filelist} is missing\n")
         return key, "file list missing", 0.0
-    command = shlex.split(args.build.format(top=top, filelist=filelist, obj=folder,
+    build_list = cover_list(filelist, folder, args)
+    command = shlex.split(args.build.format(top=top, filelist=build_list, obj=folder,
                                             threads=args.build_threads))
     code = run_logged(command, log_path, args.build_timeout)
     seconds = time.monotonic() - start
@@ -117,6 +118,148 @@ def run(test, args, reset=RANDOM_START):
     if not os.path.isfile(data):
         reasons.append("no coverage data written")
     return test, "; ".join(reasons) or None, seconds
+
+
+# =============================================================================
+# Cover points
+# =============================================================================
+
+COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
+
+
+def list_sources(path, found=None):
+    """Source files of a file list, following nested lists."""
+    found = [] if found is None else found
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            word = line.split("//", 1)[0].strip()
+            if word.startswith("-f "):
+                list_sources(word[3:].strip(), found)
+            elif word.endswith((".sv", ".v")) and word not in found:
+                found.append(word)
+    return found
+
+
+def cover_files(args):
+    """Bind files with the module each binds into and the packages each
+    imports."""
+    files = []
+    for path in sorted(glob.glob(os.path.join(args.covers, "*.sv"))):
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+        targets = set(re.findall(r"^\s*bind\s+(\w+)", text, re.MULTILINE))
+        packages = set(re.findall(r"\bimport\s+(\w+)::", text))
+        if not targets:
+            sys.exit(f"{path}: no bind statement")
+        files.append((path, targets, packages))
+    return files
+
+
+def cover_list(filelist, folder, args):
+    """Writes the file list of a coverage build: the test's own list and the
+    bind files whose module and packages the build holds."""
+    names = set()
+    for source in list_sources(filelist):
+        if os.path.isfile(source):
+            with open(source, encoding="utf-8", errors="replace") as handle:
+                names.update(re.findall(r"^\s*(?:module|package)\s+(\w+)", handle.read(),
+                                        re.MULTILINE))
+    path = folder + ".f"
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(f"-f {filelist}\n")
+        for cover, targets, packages in cover_files(args):
+            if targets <= names and packages <= names:
+                handle.write(cover + "\n")
+    return path
+
+
+def cover_points(args):
+    """Every cover point of the bind files, as {label: file}."""
+    points = {}
+    for path, _, _ in cover_files(args):
+        with open(path, encoding="utf-8") as handle:
+            for label in COVER_LABEL.findall(handle.read()):
+                if label in points:
+                    sys.exit(f"{path}: cover point {label} is also in {points[label]}")
+                points[label] = path
+    if not points:
+        sys.exit(f"no cover points found in {args.covers}")
+    return points
+
+
+def read_waivers(path):
+    """Rows of (point, reason, row number)."""
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
+            if len(parts) != 2 or not all(parts):
+                sys.exit(f"{path}:{number}: expected 'cover point | reason'")
+            rows.append((parts[0], parts[1], number))
+    return rows
+
+
+def cover_hits(path, points):
+    """Counts of the cover points in one data file, and the user points of
+    the RTL's own cover statements."""
+    counts = collections.Counter()
+    foreign = collections.Counter()
+    for fields, count in read_points(path):
+        if fields.get("t") != "user":
+            continue
+        label = fields.get("o", "")
+        where = fields.get("f", "")
+        if where in points.values() or where.startswith("dv/coverage/"):
+            counts[label if points.get(label) == where else f"{where}: {label}"] += count
+        elif where.startswith("rtl/"):
+            foreign[f"{where}: {label}"] += count
+    return counts, foreign
+
+
+def summarize_covers(args, points, passed):
+    """Rows of the cover table, the failures and the counts of hit, waived
+    and total points."""
+    waivers = read_waivers(args.cover_waivers)
+    reasons = {}
+    failures = []
+    for point, reason, number in waivers:
+        if point not in points:
+            failures.append(f"{args.cover_waivers}:{number}: {point} is no cover point")
+        reasons[point] = reason
+    total = collections.Counter()
+    rtl_points = collections.Counter()
+    tests_of = collections.defaultdict(list)
+    for test in passed:
+        counts, foreign = cover_hits(data_of(test, args, RANDOM_START), points)
+        total.update(counts)
+        rtl_points.update(foreign)
+        for label, count in counts.items():
+            if count:
+                tests_of[label].append(test.name)
+    for label in sorted(set(total) - set(points)):
+        failures.append(f"cover point {label} is counted but is not in the bind files")
+    rows = []
+    hit = waived = 0
+    for label in sorted(points, key=lambda name: (points[name], name)):
+        count = total[label]
+        if count and label in reasons:
+            failures.append(f"cover point {label} is hit but waived in {args.cover_waivers}")
+            state = "HIT, WAIVED"
+        elif count:
+            state = "HIT"
+            hit += 1
+        elif label in reasons:
+            state = "UNHIT, WAIVED"
+            waived += 1
+        else:
+            state = "UNHIT"
+            failures.append(f"cover point {label} ({points[label]}) not hit")
+        tests = " ".join(tests_of[label][:4]) + (" ..." if len(tests_of[label]) > 4 else "")
+        rows.append(f"{label:<36} {state:<13} {count:>9}  {tests or reasons.get(label, '')}")
+    extra = [f"{name}: {count}" for name, count in sorted(rtl_points.items())]
+    return rows, failures, (hit, waived, len(points)), extra
 
 
 # =============================================================================
@@ -271,6 +414,8 @@ def main():
     parser.add_argument("--annotate", default="", help="annotate command with {folder} and {merged}")
     parser.add_argument("--fail-pattern", default=r"^(%Error|%Fatal|ERROR:|FATAL:)")
     parser.add_argument("--target", type=float, required=True, help="percent of lines and branches")
+    parser.add_argument("--covers", default="dv/coverage", help="folder of the cover bind files")
+    parser.add_argument("--cover-waivers", default="dv/coverage/cover_waivers.txt")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-threads", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=600.0)
@@ -290,6 +435,8 @@ def main():
     if not tests:
         print("coverage: no tests selected")
         return 1
+    points = cover_points(args)
+    read_waivers(args.cover_waivers)
     for folder in ("obj", "data", "logs"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
@@ -384,13 +531,25 @@ def main():
     for rule in stale:
         failures.append(f"{args.exclusions}:{rule[4]}: exclusion matches no point")
 
+    # Cover points of the test plan, from the same passing tests
+    cover_rows, cover_failures, (hit, waived, count), rtl_covers = \
+        summarize_covers(args, points, passed)
+    failures += cover_failures
+    verdicts.append(f"{'MET ' if not cover_failures else 'MISS'}   cover points {hit} of {count} hit, "
+                    f"{waived} unhit and waived, {count - hit - waived} unhit and not waived")
+    cover_report = [f"{'Cover point':<36} {'State':<13} {'Count':>9}  Tests, or the waiver",
+                    *cover_rows]
+    with open(os.path.join(args.out, "covers.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(cover_report) + "\n\nCover statements of the RTL, "
+                     "not part of the target:\n" + "\n".join(rtl_covers) + "\n")
+
     report = ["Tests passed from a random start: " + " ".join(t.name for t in passed),
               "Tests failed from a random start: " + (" ".join(t.name for t in failed) or "none"),
               "CI tests not run (known issues): " +
               (" ".join(test.name for test in skipped) or "none"),
               "Modules without points (instances only): " + (" ".join(structural) or "none"),
               "", "Figures from the tests that passed from a random start:", "", *rows, "",
-              *verdicts]
+              *cover_report, "", *verdicts]
 
     if rerun:
         extra = merge(args, "merged_zero", data_files +

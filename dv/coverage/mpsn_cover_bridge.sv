@@ -1,0 +1,41 @@
+// =============================================================================
+// mpsn_cover_bridge.sv : Test-plan cover points of the instrument bridge
+// =============================================================================
+
+module mpsn_cover_bridge
+  import mpsn_pkg::*;
+(
+    input logic inst_clk_i,
+    input logic inst_side_rst_n,
+    input logic check,
+    input logic raised,
+    input logic cas,
+    input logic cas_write,
+    input logic link_up,
+    input logic abort,
+    input logic ack
+);
+
+  default clocking @(posedge inst_clk_i);
+  endclocking
+
+  default disable iff (!inst_side_rst_n);
+
+  // Abort before the raise ends BRIDGE_TIMEOUT, after it the access runs out
+  c_bridge_abort_before_raise: cover property (check && link_up && abort);
+  c_bridge_abort_after_raise: cover property (raised && !cas && abort && ack);
+  c_bridge_abort_in_cas: cover property (raised && cas && abort && ack && cas_write);
+
+endmodule
+
+bind mpsn_node_bridge mpsn_cover_bridge u_cover_bridge (
+    .inst_clk_i     (inst_clk_i),
+    .inst_side_rst_n(inst_side_rst_n),
+    .check          (inst_state_q == InstCheck),
+    .raised         (inst_state_q inside {InstRead, InstWrite}),
+    .cas            (op_q == PktCas),
+    .cas_write      ((inst_state_q == InstWrite) || cas_write),
+    .link_up        (link_up_inst),
+    .abort          (at_inst.abort_req),
+    .ack            (inst_ack_i)
+);
