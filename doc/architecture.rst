@@ -166,7 +166,13 @@ Port                   Dir  Type               Meaning
 =====================  ===  =================  =================================================
 
 Host ring queues hold eight requests per host and ring. The engine reads
-the first four entries of each queue as its admission window.
+the first four entries of each queue as its admission window. The
+eligibility of each window entry is registered, and the round-robin pick
+works from that register a cycle later, which is exact because only an
+admission makes an entry ineligible. The picked request is written into the
+free tag every cycle, and only the slot state and the completion notice
+wait for the admission decision, so an admission takes three cycles and
+the engine can admit one request every third cycle.
 
 The receiver presents an event two cycles after byte 15 of its packet and a
 bad-header count at byte 7. The tag table matches the event against its slot

@@ -125,6 +125,7 @@ module mpsn_engine
   logic                                     bcast_busy;
   logic      [NumHosts-1:0]                 host_ready;
   pos_t      [NumHosts-1:0]                 host_pos;
+  logic                                     pick_valid_q;
 
   always_comb begin
     for (int h = 0; h < NumHosts; h++) begin
@@ -151,10 +152,31 @@ module mpsn_engine
           eligible[h][p] = eligible[h][p] && !busy[h][win[h][p].node];
         end
       end
-      host_ready[h] = |eligible[h];
+    end
+  end
+
+  // The eligibility is registered and the pick is made from it a cycle later.
+  // Only an admission makes an entry ineligible, and none takes place while
+  // no pick is held, so a register loaded in such a cycle is still exact.
+  logic [NumHosts-1:0][WindowSize-1:0] eligible_q;
+  logic                                eligible_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q       <= '0;
+      eligible_fresh_q <= 1'b0;
+    end else begin
+      eligible_q       <= eligible;
+      eligible_fresh_q <= !pick_valid_q;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NumHosts; h++) begin
+      host_ready[h] = eligible_fresh_q && (|eligible_q[h]);
       host_pos[h]   = '0;
       for (int p = WindowSize - 1; p >= 0; p--) begin
-        if (eligible[h][p]) begin
+        if (eligible_q[h][p]) begin
           host_pos[h] = pos_t'(p);
         end
       end
@@ -181,7 +203,6 @@ module mpsn_engine
   end
 
   host_t rr_q;
-  logic pick_valid_q;
   logic pick_poll_q;
   host_t pick_host_q;
   pos_t pick_pos_q;
@@ -650,6 +671,9 @@ module mpsn_engine
 
   `MPSN_ASSERT(PickCopyHeld,
                pick_valid_q && !pick_poll_q |-> win[pick_host_q][pick_pos_q] == pick_req_q, clk_i,
+               rst_ni)
+  `MPSN_ASSERT(PickStillEligible,
+               !pick_valid_q && !poll_found && pick_found |-> eligible[pick_host][pick_pos], clk_i,
                rst_ni)
   `MPSN_ASSERT(PickInWindow, pick_valid_q && !pick_poll_q |-> win_valid[pick_host_q][pick_pos_q],
                clk_i, rst_ni)

@@ -23,9 +23,9 @@ module mpsn_engine_queue
 
   host_req_t [QueueDepth-1:0] entry_q;
   host_req_t [QueueDepth-1:0] entry_d;
+  host_req_t [  QueueDepth:0] entry_in;
   logic      [    LevelW-1:0] level_q;
   logic      [    LevelW-1:0] level_d;
-  logic      [        PosW:0] tail;
   logic                       push;
   logic                       active_q;
 
@@ -42,29 +42,23 @@ module mpsn_engine_queue
   assign push         = push_valid_i && push_ready_o;
 
   // ===========================================================================
-  // Removal and append
+  // Append and removal
   // ===========================================================================
 
-  // Entries above the popped position move down by one, so the window stays in
-  // acceptance order.
+  // A new entry is placed above the held ones first, and the removal then
+  // moves every entry above the popped position down by one. The place of
+  // the new entry thus does not wait for the late pop.
   always_comb begin
-    entry_d = entry_q;
-    level_d = level_q;
-    tail    = level_q[PosW:0];
-    if (pop_i) begin
-      for (int i = 0; i < QueueDepth - 1; i++) begin
-        if (i >= int'(pop_pos_i)) begin
-          entry_d[i] = entry_q[i+1];
-        end
+    entry_in = {host_req_t'('0), entry_q};
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (push && level_q == LevelW'(i)) begin
+        entry_in[i] = push_i;
       end
-      entry_d[QueueDepth-1] = '0;
-      level_d = level_q - 1'b1;
-      tail = level_q[PosW:0] - 1'b1;
     end
-    if (push) begin
-      entry_d[tail] = push_i;
-      level_d = level_d + 1'b1;
+    for (int i = 0; i < QueueDepth; i++) begin
+      entry_d[i] = (pop_i && i >= int'(pop_pos_i)) ? entry_in[i+1] : entry_in[i];
     end
+    level_d = level_q + LevelW'(push) - LevelW'(pop_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -10,7 +10,9 @@ module mpsn_engine_start
 (
     input logic                 clk_i,
     input logic                 rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
     input slot_t [ NumTags-1:0] slot_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic  [ NumTags-1:0] next_tags_i,
     input logic                 ring_up_i,
     input logic                 ring_down_i,
@@ -43,10 +45,24 @@ module mpsn_engine_start
   // Stage one, tag pick
   // ===========================================================================
 
-  logic [TagW:0] pick_q;
-  logic [TagW:0] pick_d;
-  logic          pick_valid;
-  tag_t          pick_tag;
+  // The fields that the checks and lookups read are taken with the pick. A
+  // tag keeps them while it waits for its start, so they hold as long as the
+  // tag is still a candidate.
+  typedef struct packed {
+    logic      bcast;
+    step_e     step;
+    host_t     host;
+    node_t     node;
+    node_t     group;
+    reg_addr_t addr;
+  } pick_slot_t;
+
+  logic       [TagW:0] pick_q;
+  logic       [TagW:0] pick_d;
+  pick_slot_t          pick_slot_q;
+  pick_slot_t          pick_slot_d;
+  logic                pick_valid;
+  tag_t                pick_tag;
 
   always_comb begin
     pick_d = '0;
@@ -57,11 +73,28 @@ module mpsn_engine_start
     end
   end
 
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic pick_slot_t fields_of(slot_t slot);
+    pick_slot_t fields;
+    fields.bcast = slot.op == OpBroadcast;
+    fields.step  = slot.step;
+    fields.host  = slot.host;
+    fields.node  = slot.node;
+    fields.group = slot.group;
+    fields.addr  = slot.addr;
+    return fields;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign pick_slot_d = fields_of(slot_i[pick_d[TagW-1:0]]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q <= '0;
+      pick_q      <= '0;
+      pick_slot_q <= '0;
     end else begin
-      pick_q <= pick_d;
+      pick_q      <= pick_d;
+      pick_slot_q <= pick_slot_d;
     end
   end
 
@@ -73,9 +106,6 @@ module mpsn_engine_start
   // Stage two, checks and lookups
   // ===========================================================================
 
-  // verilator lint_off UNUSEDSIGNAL
-  slot_t slot;
-  // verilator lint_on UNUSEDSIGNAL
   logic bcast;
   step_e step;
   node_t node;
@@ -88,18 +118,18 @@ module mpsn_engine_start
 
   assign sync_any = HostSlots'(sync_any_i);
   assign sync_node = {($bits(node_t) * HostSlots)'(sync_node_i)};
-  assign slot = slot_i[pick_tag];
-  assign bcast = slot.op == OpBroadcast;
+  assign bcast = pick_slot_q.bcast;
 
   // A broadcast first syncs every node of the ring that is neither synced for
   // its host nor failed, one node per phase
-  assign step = !bcast ? slot.step : sync_any[slot.host] ? StepSync : StepBcast;
-  assign node = !bcast ? slot.node : sync_any[slot.host] ? sync_node[slot.host] : slot.group;
+  assign step = !bcast ? pick_slot_q.step : sync_any[pick_slot_q.host] ? StepSync : StepBcast;
+  assign node = !bcast ? pick_slot_q.node :
+      sync_any[pick_slot_q.host] ? sync_node[pick_slot_q.host] : pick_slot_q.group;
   assign down = pick_valid && ring_down_i;
-  assign fail = pick_valid && !ring_down_i && ring_up_i && !bcast && failed_i[slot.node];
+  assign fail = pick_valid && !ring_down_i && ring_up_i && !bcast && failed_i[pick_slot_q.node];
   assign go = pick_valid && !ring_down_i && ring_up_i && !fail && !(bcast && sync_stale_i);
 
-  assign lookup_host_o = slot.host;
+  assign lookup_host_o = pick_slot_q.host;
   assign lookup_node_o = node;
 
   // The numbers are registered as looked up and combined after the register,
@@ -122,12 +152,12 @@ module mpsn_engine_start
       go_o          <= go;
       refuse_o      <= down || fail;
       tag_o         <= pick_tag;
-      host_o        <= slot.host;
+      host_o        <= pick_slot_q.host;
       node_o        <= node;
       step_o        <= step;
       pair_seq_o    <= lookup_seq_i;
       bseq_o        <= lookup_bseq_i;
-      addr_q        <= slot.addr;
+      addr_q        <= pick_slot_q.addr;
       refuse_code_o <= down ? CplRingDown : CplNodeFailed;
     end
   end
@@ -155,7 +185,9 @@ module mpsn_engine_start
   // ===========================================================================
 
   `MPSN_ASSERT(GoOrRefuse, !(go_o && refuse_o), clk_i, rst_ni)
-  `MPSN_ASSERT(PickIsNext, pick_valid |-> slot.state == SlotNext, clk_i, rst_ni)
+  `MPSN_ASSERT(PickIsNext, pick_valid |-> slot_i[pick_tag].state == SlotNext, clk_i, rst_ni)
+  `MPSN_ASSERT(PickFieldsHeld, pick_valid |-> pick_slot_q == fields_of(slot_i[pick_tag]), clk_i,
+               rst_ni)
   `MPSN_ASSERT_KNOWN(GoKnown, {go_o, refuse_o}, clk_i, rst_ni)
 
 endmodule

@@ -142,6 +142,9 @@ module mpsn_engine_table
   seq_t                    lookup_seq;
   seq_t                    lookup_bseq;
   logic                    start_still;
+  // verilator lint_off UNUSEDSIGNAL
+  slot_t                   st_slot;
+  // verilator lint_on UNUSEDSIGNAL
   logic                    start_go;
   logic                    start_refuse;
 
@@ -179,8 +182,60 @@ module mpsn_engine_table
 
   // A continuation whose tag is quarantined moves to a free tag, so the next
   // phase does not wait out the quarantine. It has priority over admission.
-  assign migrate = move_pick[TagW] && free_pick[TagW];
-  assign admit_ready_o = free_pick[TagW] && !migrate;
+  // The candidate is registered, so the wide copy is steered from registers.
+  // It stays quarantined with its continuation unless it is released,
+  // abandoned or moved, and the first two are checked again here.
+  logic  move_valid_q;
+  tag_t  move_tag_q;
+  logic  move_poll_q;
+  poll_t move_ctx_q;
+  logic  move_still;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_valid_q <= 1'b0;
+      move_tag_q   <= '0;
+      move_poll_q  <= 1'b0;
+      move_ctx_q   <= '0;
+    end else begin
+      move_valid_q <= move_pick[TagW] && !migrate;
+      move_tag_q   <= move_pick[TagW-1:0];
+      move_poll_q  <= slot_q[move_pick[TagW-1:0]].op == OpPoll;
+      move_ctx_q   <= slot_q[move_pick[TagW-1:0]].poll;
+    end
+  end
+
+  assign move_still = !(release_valid_i && release_tag_i == move_tag_q) &&
+      !(move_poll_q && abandon_i[move_ctx_q]);
+
+  // A free tag stays free until a move or an admission takes it, and at most
+  // one of them does so in a cycle. So a tag is known to be free in this cycle
+  // if two were free in the last one, or one that was not taken. Counting from
+  // the last cycle keeps the free tags out of the admission decision.
+  logic free_ready_q;
+  logic free_many;
+  logic free_taken;
+
+  always_comb begin
+    logic [TagW:0] count;
+    count = '0;
+    for (int t = 0; t < NumTags; t++) begin
+      count = count + (TagW + 1)'(free_tags[t]);
+    end
+    free_many = count > (TagW + 1)'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_ready_q <= 1'b0;
+    end else begin
+      free_ready_q <= free_many || (free_pick[TagW] && !free_taken);
+    end
+  end
+
+  assign free_taken = migrate || (admit_valid_i && admit_ready_o);
+  assign migrate = move_valid_q && move_still && free_ready_q;
+  assign admit_ready_o = free_ready_q && !migrate;
   assign admit_tag_o = free_pick[TagW-1:0];
   assign in_use_o = ~free_tags;
   assign bcast_map_o = map;
@@ -214,8 +269,10 @@ module mpsn_engine_table
   );
 
   // The decision is a cycle old. Only an abandoned poll read can have left
-  // the tag since, and the start is then dropped.
-  assign start_still = slot_q[st_tag].state == SlotNext && !abandon_hit[st_tag];
+  // the tag since, and the start is then dropped. The slot update takes the
+  // registered decision, because its abandon step frees such a tag anyway.
+  assign st_slot = slot_q[st_tag];
+  assign start_still = !(st_slot.op == OpPoll && abandon_i[st_slot.poll]);
   assign start_go = st_go && start_still;
   assign start_refuse = st_refuse && start_still;
   assign start_valid_o = start_go;
@@ -324,11 +381,9 @@ module mpsn_engine_table
 
   // verilator lint_off UNUSEDSIGNAL
   slot_t dl_slot;
-  slot_t st_slot;
   // verilator lint_on UNUSEDSIGNAL
 
   assign dl_slot = slot_q[deadline_tag_i];
-  assign st_slot = slot_q[st_tag];
 
   // ===========================================================================
   // Notices
@@ -439,8 +494,8 @@ module mpsn_engine_table
       .release_valid_i    (release_valid_i),
       .release_tag_i      (release_tag_i),
       .start_tag_i        (st_tag),
-      .start_go_i         (start_go),
-      .start_refuse_i     (start_refuse),
+      .start_go_i         (st_go),
+      .start_refuse_i     (st_refuse),
       .start_step_i       (st_step),
       .start_node_i       (st_node),
       .start_seq_i        (st_seq),
@@ -448,8 +503,9 @@ module mpsn_engine_table
       .start_code_i       (st_code),
       .abandon_hit_i      (abandon_hit),
       .migrate_i          (migrate),
-      .move_tag_i         (move_pick[TagW-1:0]),
+      .move_tag_i         (move_tag_q),
       .free_tag_i         (free_pick[TagW-1:0]),
+      .admit_load_i       (free_pick[TagW]),
       .admit_i            (admit_valid_i && admit_ready_o),
       .admit_kind_i       (admit_kind_i),
       .admit_req_i        (admit_req_i),
@@ -697,6 +753,12 @@ module mpsn_engine_table
     end
   end
 
+  `MPSN_ASSERT(StartOnNext, (st_go || st_refuse) |-> slot_q[st_tag].state == SlotNext, clk_i,
+               rst_ni)
+  `MPSN_ASSERT(StartStillExact, (st_go || st_refuse) |-> start_still == !abandon_hit[st_tag],
+               clk_i, rst_ni)
+  `MPSN_ASSERT(MoveStillCandidate, migrate |-> move_tags[move_tag_q], clk_i, rst_ni)
+  `MPSN_ASSERT(FreeReadyHasTag, free_ready_q |-> free_pick[TagW], clk_i, rst_ni)
   `MPSN_ASSERT(OnePhasePerPair, !pair_clash, clk_i, rst_ni)
   `MPSN_ASSERT(FreeNeverWaiting, !waiting_free, clk_i, rst_ni)
   `MPSN_ASSERT(AllocOnlyWhenEnded, alloc_valid_o |-> !live_q[alloc_tag_o], clk_i, rst_ni)

@@ -60,6 +60,7 @@ module mpsn_engine_update
     input logic      migrate_i,
     input tag_t      move_tag_i,
     input tag_t      free_tag_i,
+    input logic      admit_load_i,
     input logic      admit_i,
     input admit_e    admit_kind_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -249,18 +250,11 @@ module mpsn_engine_update
         endcase
       end
 
-      // continuation moving off a quarantined tag
-      if (migrate_i && move_tag_i == tag_t'(t)) begin
-        slot_d[t].cont = 1'b0;
-      end
-      if (migrate_i && free_tag_i == tag_t'(t)) begin
-        slot_d[t] = slot_i[move_tag_i];
-        slot_d[t].state = SlotNext;
-        slot_d[t].cont = 1'b0;
-      end
-
-      // admission
-      if (admit_i && free_tag_i == tag_t'(t)) begin
+      // Admission. The request is written into the free tag whether or not it
+      // is admitted, because nothing reads a free tag without a notice. Only
+      // the state and the notice wait for the late admission decision, and a
+      // move below takes the tag instead.
+      if (admit_load_i && free_tag_i == tag_t'(t)) begin
         slot_d[t] = '0;
         slot_d[t].op = admit_req_i.op;
         slot_d[t].host = admit_req_i.host;
@@ -274,17 +268,29 @@ module mpsn_engine_update
         slot_d[t].poll = admit_poll_i;
         slot_d[t].group = admit_req_i.node;
         slot_d[t].wanted = admit_req_i.ack_expected;
-        case (admit_kind_i)
-          AdmitPhase: begin
-            slot_d[t].state = SlotNext;
-            slot_d[t].step  = admit_synced_i ? StepMain : StepSync;
-          end
-          AdmitHold: slot_d[t].state = SlotHold;
-          default: begin
-            slot_d[t].state = SlotFree;
-            cpl_pend_d[t]   = 1'b1;
-          end
-        endcase
+        if (admit_kind_i == AdmitPhase && admit_synced_i) begin
+          slot_d[t].step = StepMain;
+        end
+        if (admit_i) begin
+          case (admit_kind_i)
+            AdmitPhase: slot_d[t].state = SlotNext;
+            AdmitHold:  slot_d[t].state = SlotHold;
+            default: begin
+              slot_d[t].state = SlotFree;
+              cpl_pend_d[t]   = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      // continuation moving off a quarantined tag
+      if (migrate_i && move_tag_i == tag_t'(t)) begin
+        slot_d[t].cont = 1'b0;
+      end
+      if (migrate_i && free_tag_i == tag_t'(t)) begin
+        slot_d[t] = slot_i[move_tag_i];
+        slot_d[t].state = SlotNext;
+        slot_d[t].cont = 1'b0;
       end
 
       // reserve granted
