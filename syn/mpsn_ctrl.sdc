@@ -9,8 +9,25 @@
 create_clock -name clk -period 2222  [get_ports clk_i]
 create_clock -name tck -period 20000 [get_ports tck_i]
 
-# The TAP path crosses to the core only through the handshake wrapper
-set_clock_groups -asynchronous -group {clk} -group {tck}
+# =============================================================================
+# TAP crossing
+# =============================================================================
+
+# The TAP meets the core only in its two handshake crossings and the session
+# synchronizer, so every path between the clocks is a crossing word, flag or
+# link reset. Each word must settle within one core cycle, before the far side
+# sees its toggle, and each flag before the second stage of its synchronizer.
+# The link reset of a crossing is released by whichever side leaves reset
+# first, and the same limit keeps its skew between the halves under one core
+# cycle. The limit leaves out the clock trees, since the clocks have no phase
+# to each other. Hold is not checked across, because each word is held until
+# its toggle has been seen.
+set core_cycle 2222
+
+set_max_delay $core_cycle -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck]
+set_max_delay $core_cycle -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 
 # =============================================================================
 # Core ports

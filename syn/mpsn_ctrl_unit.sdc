@@ -8,12 +8,16 @@
 
 create_clock -name clk -period 2222 [get_ports clk_i]
 
-# Only the TAP unit has the test clock, and it crosses to the core only
-# through the handshake wrappers
+# Only the TAP unit has the test clock. Its crossings are limited to one core
+# cycle as at the controller top, where the reasons are given.
 set tap_unit [expr {[llength [get_ports -quiet tck_i]] > 0}]
+set core_cycle 2222
 if {$tap_unit} {
   create_clock -name tck -period 20000 [get_ports tck_i]
-  set_clock_groups -asynchronous -group {clk} -group {tck}
+  set_max_delay $core_cycle -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck]
+  set_max_delay $core_cycle -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 }
 
 # =============================================================================

@@ -93,6 +93,60 @@ foreach corner $::env(CORNERS) {
 close $paths
 
 # =============================================================================
+# Clock crossings
+# =============================================================================
+
+# Every path from one clock to another must end under a delay limit of the
+# SDC. Each such end is listed in signoff_crossings.rpt with its required
+# time, and the worst slack of each corner is recorded. A block with two
+# clocks and no path between them fails, because its limits then match
+# nothing.
+set clocks [all_clocks]
+if {[llength $clocks] > 1} {
+  set crossings [open $::env(REPORTS_DIR)/signoff_crossings.rpt w]
+  puts $crossings [format "%-6s %9s %9s %9s  %s" corner slack_ps required arrival "end (from -> to)"]
+  foreach corner $::env(CORNERS) {
+    set worst ""
+    set ends 0
+    foreach from $clocks {
+      foreach to $clocks {
+        if {$from eq $to} {
+          continue
+        }
+        foreach path_end [find_timing_paths -from $from -to $to -path_delay max -corner $corner \
+                            -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack] {
+          incr ends
+          set slack [expr {[$path_end slack] * 1e12}]
+          if {![$path_end is_path_delay]} {
+            lappend failures "crossing without a limit at $corner"
+            set required none
+          } else {
+            set required [format "%.1f" [expr {[$path_end data_required_time] * 1e12}]]
+          }
+          if {$worst eq "" || $slack < $worst} {
+            set worst $slack
+          }
+          puts $crossings [format "%-6s %9.1f %9s %9.1f  %s (%s -> %s)" $corner $slack $required \
+                             [expr {[$path_end data_arrival_time] * 1e12}] \
+                             [get_full_name [$path_end pin]] [get_name $from] [get_name $to]]
+        }
+      }
+    }
+    record "crossing_ends_$corner" $ends
+    if {$ends == 0} {
+      lappend failures "no crossing paths at $corner"
+      record "crossing_ps_$corner" missing
+    } else {
+      record "crossing_ps_$corner" [format "%.1f" $worst]
+      if {$worst < 0} {
+        lappend failures "crossing at $corner"
+      }
+    }
+  }
+  close $crossings
+}
+
+# =============================================================================
 # Routing
 # =============================================================================
 
