@@ -384,3 +384,16 @@ way, by a concrete failing case. They are listed below.
        status registers).
      - ``ring_fault_meet_1`` (failed on the earlier design), ``errlog_1``,
        ``errlog_2`` and the top-level ``tb_faultlog_*`` tests
+   * - DR-26
+     - A 12-entry list runs on ring 0 node 1 while the instrument holds its
+       acknowledge for 60 cycles, and ``SEQ_CTRL`` abort is written while
+       a sequencer request is offered to the host 2 ring queue and not yet
+       taken. The sequencer drops the request in that cycle, which breaks
+       the queue's push handshake, and the entry is neither issued nor
+       completed.
+     - high
+     - A request once offered stays offered through stop and abort until
+       its queue takes it, then counts as in flight, and the list ends only
+       when no request is held ("Command-List Sequencer").
+     - ``seq_1`` to ``seq_3`` (all failed on the earlier design) and
+       ``tb_gap_seq_abort``

@@ -981,7 +981,8 @@ Any other code never skips.
 Stop pauses the list and start resumes it at the next index. Abort ends the
 list, and entries in flight complete normally. Both act in the cycle their
 write completes, and where one write sets several bits abort wins over stop
-and stop over start. The list ends once nothing is in flight after its last
+and stop over start. A request already offered to its ring queue when
+stop or abort acts is still issued and counts as in flight. The list ends once nothing is in flight after its last
 entry or an abort, which sets done and the interrupt cause
 ``IRQ_STATUS[10]``. Start clears done and aborted. The list RAM is not
 cleared by a core reset and cannot be read back. The sequencer's registers

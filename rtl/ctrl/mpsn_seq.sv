@@ -98,6 +98,7 @@ module mpsn_seq
   logic        restart;
   logic        enable;
   logic        finished;
+  logic        offered;
   logic        list_end;
   in_flight_t  in_flight;
   next_index_t next_index;
@@ -105,7 +106,7 @@ module mpsn_seq
   assign idle     = (state_q == SeqIdle);
   assign restart  = idle && start_cmd && !stop_cmd && !abort_cmd;
   assign enable   = (state_q == SeqRun) && !stop_cmd && !abort_cmd;
-  assign finished = (state_q == SeqEnding) && (in_flight == '0);
+  assign finished = (state_q == SeqEnding) && (in_flight == '0) && !offered;
 
   always_comb begin
     state_d = state_q;
@@ -191,6 +192,7 @@ module mpsn_seq
       .req_valid_o   (req_valid_o),
       .req_o         (req_o),
       .req_ready_i   (req_ready_i),
+      .offered_o     (offered),
       .ticket_i      (ticket),
       .slot_free_i   (slot_free),
       .in_flight_i   (in_flight),
@@ -280,9 +282,10 @@ module mpsn_seq
   // ===========================================================================
 
   `MPSN_ASSERT(ListWriteIdle, list_write |-> state_q == SeqIdle, clk_i, rst_ni)
-  `MPSN_ASSERT(IssueOnlyRunning, req_valid_o |-> state_q == SeqRun, clk_i, rst_ni)
-  `MPSN_ASSERT(NoIssueOnAbort, abort_cmd |-> !req_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT(IdleNothingInFlight, state_q == SeqIdle |-> in_flight == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(OfferOnlyRunning, req_valid_o && !offered |-> state_q == SeqRun, clk_i, rst_ni)
+  `MPSN_ASSERT(NoOfferOnStop, (stop_cmd || abort_cmd) && !offered |-> !req_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(IdleNothingInFlight, state_q == SeqIdle |-> in_flight == '0 && !offered, clk_i,
+               rst_ni)
   `MPSN_ASSERT(DoneOnce, done_o |=> !done_o, clk_i, rst_ni)
   `MPSN_ASSERT(CplAlwaysTaken, cpl_ready_o, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)

@@ -20,6 +20,7 @@ module mpsn_seq_issue
     output logic        req_valid_o,
     output host_req_t   req_o,
     input  logic        req_ready_i,
+    output logic        offered_o,
     input  ticket_t     ticket_i,
     input  logic        slot_free_i,
     input  in_flight_t  in_flight_i,
@@ -172,12 +173,28 @@ module mpsn_seq_issue
 
   logic        needs_fence;
   logic        fence_clear;
+  logic        offer;
+  logic        offered_q;
   next_index_t next_q;
 
   assign needs_fence = head.fence || entry_skips(head.op, head.skip_count);
   assign fence_clear = !needs_fence || (in_flight_i == '0);
-  assign req_valid_o = enable_i && head_valid && slot_free_i && !skip_wait_q && fence_clear;
-  assign accept_o = req_valid_o && req_ready_i;
+  assign offer       = enable_i && head_valid && slot_free_i && !skip_wait_q && fence_clear;
+
+  // A request not yet taken by its ring queue stays offered through stop and
+  // abort, because the queue requires a push to be held until taken. Its
+  // head, ticket and slot cannot change in the meantime.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= req_valid_o && !req_ready_i;
+    end
+  end
+
+  assign req_valid_o = offer || offered_q;
+  assign offered_o   = offered_q;
+  assign accept_o    = req_valid_o && req_ready_i;
   assign pop = accept_o;
   assign accept_index_o = head_index;
 
@@ -242,6 +259,9 @@ module mpsn_seq_issue
   // Issue order, fence and skip
   `MPSN_ASSERT(IssueInOrder, accept_o |-> next_index_t'(head_index) == next_q, clk_i, rst_ni)
   `MPSN_ASSERT(IssueHasSlot, req_valid_o |-> slot_free_i, clk_i, rst_ni)
+  `MPSN_ASSERT(ReqHeldUntilTaken, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o),
+               clk_i, rst_ni)
+  `MPSN_ASSERT(OfferedKeepsHead, offered_q |-> head_valid && !flush, clk_i, rst_ni)
   `MPSN_ASSERT(FenceRule, accept_o && needs_fence |-> in_flight_i == '0, clk_i, rst_ni)
   `MPSN_ASSERT(SkipHoldsIssue, skip_wait_q |-> !req_valid_o, clk_i, rst_ni)
   `MPSN_ASSERT(SkipResultIsPoll, done_valid_i && skip_wait_q |-> done_index_i == skip_index_q,

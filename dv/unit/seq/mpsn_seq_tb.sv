@@ -256,6 +256,7 @@ module mpsn_seq_tb;
   int        m_next;
   bit        m_running;
   bit        m_issue_closed;
+  bit        m_held_allowed;
   bit        m_waiting_skip;
   int        m_skip_index;
   int        m_ticket;
@@ -274,6 +275,7 @@ module mpsn_seq_tb;
     m_next         = 0;
     m_running      = 1'b0;
     m_issue_closed = 1'b0;
+    m_held_allowed = 1'b0;
     m_waiting_skip = 1'b0;
     m_skip_index   = 0;
     m_ticket       = 0;
@@ -291,6 +293,7 @@ module mpsn_seq_tb;
     m_next         = m_first;
     m_running      = 1'b1;
     m_issue_closed = 1'b0;
+    m_held_allowed = 1'b0;
     m_waiting_skip = 1'b0;
     m_list_base    = m_accepted;
     accept_cycles.delete();
@@ -306,10 +309,11 @@ module mpsn_seq_tb;
   // One request of host 2 taken by ring r
   function automatic void model_accept(host_req_t req, int ring);
     entry_t e;
-    if (!m_running || m_issue_closed) begin
+    if (!m_running || (m_issue_closed && !m_held_allowed)) begin
       fail($sformatf("ring %0d took ticket %0d while no issue is allowed", ring, req.ticket));
       return;
     end
+    m_held_allowed = 1'b0;
     if (m_waiting_skip) begin
       fail($sformatf(
            "ticket %0d issued before the skip poll %0d completed", req.ticket, m_skip_index));
@@ -374,6 +378,29 @@ module mpsn_seq_tb;
   endfunction
 
   // ===========================================================================
+  // Host 2 request handshake
+  // ===========================================================================
+
+  // A request offered and not taken must stay offered and unchanged
+  logic      offer_held_q;
+  host_req_t offer_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_held_q <= 1'b0;
+      offer_q      <= '0;
+    end else begin
+      if (offer_held_q && !host_req_valid[HostSeq]) begin
+        fail($sformatf("host 2 ticket %0d withdrawn while offered", offer_q.ticket));
+      end else if (offer_held_q && (host_req[HostSeq] != offer_q)) begin
+        fail($sformatf("host 2 ticket %0d changed while offered", offer_q.ticket));
+      end
+      offer_held_q <= host_req_valid[HostSeq] && !host_req_ready[HostSeq];
+      offer_q      <= host_req[HostSeq];
+    end
+  end
+
+  // ===========================================================================
   // Ring stand-ins
   // ===========================================================================
 
@@ -429,9 +456,10 @@ module mpsn_seq_tb;
       model_reset();
     end else begin
       // Stop and abort hold back every entry from the cycle their write
-      // completes
+      // completes, except one already offered and not yet taken
       if (psel && penable && pready && pwrite && (paddr == AdrSeqCtrl) && (pwdata[2] || pwdata[1]))
       begin
+        if (!m_issue_closed) m_held_allowed = offer_held_q;
         m_issue_closed = 1'b1;
       end
 
@@ -933,6 +961,95 @@ module mpsn_seq_tb;
     drain_queue();
   endtask
 
+  // Closes the rings and waits until host 2 holds a request offered with
+  // nothing in flight, so only the held request can keep the list from ending
+  task automatic hold_offer(string what);
+    int waited;
+    ready_percent = 0;
+    waited = 0;
+    while (!(offer_held_q && host_req_valid[HostSeq] && m_outstanding == 0) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!offer_held_q) fail($sformatf("%s: no request held by a closed ring", what));
+    if (m_outstanding != 0) fail($sformatf("%s: %0d entries still in flight", what, m_outstanding));
+  endtask
+
+  // Checks that the held request stays offered, then opens the rings
+  task automatic release_offer(string what, int accepted_at_close);
+    settle(40);
+    if (!host_req_valid[HostSeq]) fail($sformatf("%s: held request withdrawn", what));
+    if (m_accepted != accepted_at_close)
+      fail($sformatf("%s: entry taken while the rings were closed", what));
+    ready_percent = 100;
+    settle(60);
+    if (m_accepted != accepted_at_close + 1) begin
+      fail($sformatf(
+           "%s: %0d entries taken after the rings opened, expected the held one",
+           what,
+           m_accepted - accepted_at_close
+           ));
+    end
+  endtask
+
+  // Stop, abort, and stop then abort, each while a ring holds back an offered
+  // request: the request stays offered, is taken later and completes
+  task automatic test_held_offer();
+    word_t status;
+    int accepted_at_close;
+    load_list(400, 60, 0, 0);
+    set_range(400, 459);
+    rings(100, 30, 90, 100);
+    ring_slots = DeepSlots;
+
+    // Stop, then resume
+    start_list();
+    while (issued_in_list() < 5) @(posedge clk);
+    hold_offer("stop");
+    accepted_at_close = m_accepted;
+    reg_write(AdrSeqCtrl, CtrlStop);
+    @(negedge clk);
+    if (!m_held_allowed) fail("stop: no offered request seen at the stop");
+    reg_read(AdrSeqStatus, status);
+    if (status[4:0] != 5'b00011) fail($sformatf("STATUS %h stopped with a request held", status));
+    release_offer("stop", accepted_at_close);
+    settle(200);
+    if (m_accepted != accepted_at_close + 1) fail("stop: entries issued after the held one");
+    reg_read(AdrSeqStatus, status);
+    if (status[4:0] != 5'b00011 || int'(status[17:8]) != m_next)
+      fail($sformatf("STATUS %h after the held request was taken, next %0d", status, m_next));
+    m_issue_closed = 1'b0;
+    m_held_allowed = 1'b0;
+    reg_write(AdrSeqCtrl, CtrlStart);
+
+    // Abort while running
+    while (issued_in_list() < 15) @(posedge clk);
+    hold_offer("abort");
+    accepted_at_close = m_accepted;
+    reg_write(AdrSeqCtrl, CtrlAbort);
+    @(negedge clk);
+    if (!m_held_allowed) fail("abort: no offered request seen at the abort");
+    reg_read(AdrSeqStatus, status);
+    if (status[4:0] != 5'b10101) fail($sformatf("STATUS %h ending with a request held", status));
+    if (irq) fail("abort: list done with a request still offered");
+    release_offer("abort", accepted_at_close);
+    wait_done(20000, 1'b1);
+    drain_queue();
+
+    // Stop, then abort while stopped
+    start_list();
+    while (issued_in_list() < 5) @(posedge clk);
+    hold_offer("stop then abort");
+    accepted_at_close = m_accepted;
+    reg_write(AdrSeqCtrl, CtrlStop);
+    reg_write(AdrSeqCtrl, CtrlAbort);
+    reg_read(AdrSeqStatus, status);
+    if (status[4:0] != 5'b10101) fail($sformatf("STATUS %h aborted while stopped", status));
+    release_offer("stop then abort", accepted_at_close);
+    wait_done(20000, 1'b1);
+    drain_queue();
+  endtask
+
   // 512 completions fill the queue, so the next list waits for reads
   task automatic test_exhaustion();
     word_t status;
@@ -1034,6 +1151,8 @@ module mpsn_seq_tb;
     $display("INFO    abort checked");
     test_stop_resume();
     $display("INFO    stop and resume checked");
+    test_held_offer();
+    $display("INFO    stop and abort with a request held checked");
     test_exhaustion();
     $display("INFO    completion queue exhaustion checked");
     test_core_reset();
