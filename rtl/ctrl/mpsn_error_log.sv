@@ -114,8 +114,23 @@ module mpsn_error_log
                  stage_lost[r] != '0 |-> stage_level_q - StageLevelW'(move[r]) + StageLevelW'(entered)
                  == StageFull,
                  clk_i, rst_ni)
-    `MPSN_ASSERT(StageOneMovePerCycle, stage_rd_q == $past(stage_rd_q) + StagePtrW'($past(
-                 stage_level_q) != '0), clk_i, rst_ni)
+`ifndef SYNTHESIS
+    logic [StagePtrW-1:0] check_rd_q;
+    logic                 check_move_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        check_rd_q   <= '0;
+        check_move_q <= 1'b0;
+      end else begin
+        check_rd_q   <= stage_rd_q;
+        check_move_q <= stage_level_q != '0;
+      end
+    end
+
+    `MPSN_ASSERT(StageOneMovePerCycle, stage_rd_q == check_rd_q + StagePtrW'(check_move_q), clk_i,
+                 rst_ni)
+`endif
     `MPSN_ASSERT(StageMovesWhenHeld, stage_level_q != '0 |-> move[r], clk_i, rst_ni)
 
     for (genvar s = 0; s < FaultSources; s++) begin : g_source
