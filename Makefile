@@ -162,7 +162,7 @@ clean:
 # one SDC: a ring controller (the four are alike), then the host side.
 PNR_DIR    = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/config.mk)
-PNR_UNITS := mpsn_node mpsn_ring_ctrl mpsn_seq mpsn_csr mpsn_tap mpsn_apb_slave \
+PNR_UNITS := mpsn_node mpsn_ring_ctrl mpsn_seq mpsn_csr mpsn_error_log mpsn_tap mpsn_apb_slave \
              mpsn_host_router mpsn_timebase
 
 PNR_LIST_mpsn_node   := rtl/mpsn_node.f
