@@ -303,7 +303,8 @@ defaults) when the ring carries packets with varying headers. At DELTA 1 a
 false good header inside a payload can hold a wrong lock for one more packet
 time, so the bound is then DELTA+2 packet times. After a dropped or
 duplicated byte, each good header that a payload happens to form at the old
-phase restarts its run of bad headers and adds one packet time.
+phase restarts its run of bad headers and adds one packet time, and so does
+each wrong lock that a payload header takes at DELTA 1.
 
 A node forwards every byte in every state. It converts and answers requests
 only in SYNC, and inserts a packet only while the last header at the locked

@@ -104,6 +104,7 @@ module mpsn_delin_tb;
   int m_lock;
   int m_bad;
   int m_restarts;
+  int true_index;
   bit m_last_good;
 
   // Expected outputs, indexed by cycle modulo 4
@@ -141,6 +142,12 @@ module mpsn_delin_tb;
   endtask
 
   // Byte b is on the data input in cycle u
+  // A lock taken at a phase other than the true header phase was taken on a
+  // header that a payload formed, and costs one more packet time
+  function automatic void note_lock(int ph);
+    if (m_lock != (ph - true_index + HdrBytes + Phases) % Phases) m_restarts++;
+  endfunction
+
   task automatic model_byte(int u, byte_t b);
     bit good;
     bit moved;
@@ -167,6 +174,7 @@ module mpsn_delin_tb;
           m_lock = ph;
           m_bad = 0;
           m_last_good = 1;
+          note_lock(ph);
         end
       end else if (ph == m_lock) begin
         if (good) begin
@@ -188,6 +196,7 @@ module mpsn_delin_tb;
             m_bad = 0;
             m_last_good = 1;
             moved = 1;
+            note_lock(ph);
           end else if (m_bad >= a) begin
             m_sync = 0;
             m_bad  = 0;
@@ -199,6 +208,7 @@ module mpsn_delin_tb;
         m_bad = 0;
         m_last_good = 1;
         moved = 1;
+        note_lock(ph);
       end
     end
     if (trace && m_fill >= 5) begin
@@ -246,7 +256,6 @@ module mpsn_delin_tb;
   // cyc counts cycles since the last reset release, in the model's terms
   int        cyc;
   int        worst;
-  int        true_index;
   bit        last_ok;
   pkt_bits_t cur;
   int        cur_pos;
