@@ -187,6 +187,20 @@ def cover_points(args):
     return points
 
 
+def read_left_out(path):
+    """Tests of the CI group that the coverage run leaves out, with reasons."""
+    rows = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
+            if len(parts) != 2 or not all(parts):
+                sys.exit(f"{path}:{number}: expected 'test | reason'")
+            rows[parts[0]] = parts[1]
+    return rows
+
+
 def read_waivers(path):
     """Rows of (point, reason, row number)."""
     rows = []
@@ -416,6 +430,8 @@ def main():
     parser.add_argument("--target", type=float, required=True, help="percent of lines and branches")
     parser.add_argument("--covers", default="dv/coverage", help="folder of the cover bind files")
     parser.add_argument("--cover-waivers", default="dv/coverage/cover_waivers.txt")
+    parser.add_argument("--left-out", default="dv/coverage/left_out.txt",
+                        help="CI tests not run by the coverage run, each with its reason")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-threads", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=600.0)
@@ -432,6 +448,11 @@ def main():
     else:
         tests = [test for test in tests if test.group == "ci" and not test.known]
     skipped = [] if args.names else [t for t in read_list(args.list) if t.group == "ci" and t.known]
+    left_out = {} if args.names else read_left_out(args.left_out)
+    unknown = set(left_out) - {test.name for test in tests}
+    if unknown:
+        sys.exit(f"{args.left_out}: not CI tests of {args.list}: {' '.join(sorted(unknown))}")
+    tests = [test for test in tests if test.name not in left_out]
     if not tests:
         print("coverage: no tests selected")
         return 1
@@ -547,6 +568,8 @@ def main():
               "Tests failed from a random start: " + (" ".join(t.name for t in failed) or "none"),
               "CI tests not run (known issues): " +
               (" ".join(test.name for test in skipped) or "none"),
+              "CI tests left out of the coverage run: " +
+              ("; ".join(f"{name} ({reason})" for name, reason in left_out.items()) or "none"),
               "Modules without points (instances only): " + (" ".join(structural) or "none"),
               "", "Figures from the tests that passed from a random start:", "", *rows, "",
               *cover_report, "", *verdicts]
