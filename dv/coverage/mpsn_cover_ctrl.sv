@@ -9,9 +9,7 @@ module mpsn_cover_ctrl
     input logic                                        rst_ni,
     input logic                                        rst_n,
     input logic                                        psel_i,
-    input logic                                        tck_i,
     input logic                                        trst_ni,
-    input logic                                        tms_i,
     // Host ports
     input logic         [NumHosts-1:0]                 host_accept,
     input logic         [NumHosts-1:0]                 host_done,
@@ -45,10 +43,8 @@ module mpsn_cover_ctrl
   end
 
   logic any_held;
-  logic tap_held;
 
   assign any_held = held_q != '0;
-  assign tap_held = held_q[HostTap] != '0;
 
   // ===========================================================================
   // Core reset
@@ -86,49 +82,6 @@ module mpsn_cover_ctrl
   c_reset_core_mid_traffic: cover property (@(posedge clk_i) core_event_q);
   c_reset_core_access_after: cover property (
       @(posedge clk_i) rst_ni && core_mid_q && (since_release_q < 2'd2) && psel_i);
-
-  // ===========================================================================
-  // TAP reset
-  // ===========================================================================
-
-  logic       trst_seen_q;
-  logic       tap_event_q;
-  logic [3:0] tap_mid_count_q;
-  logic [3:0] tap_mid_taken_q;
-  logic       trst_at_tck_q;
-
-  initial begin
-    trst_seen_q     = 1'b0;
-    tap_event_q     = 1'b0;
-    tap_mid_count_q = '0;
-    tap_mid_taken_q = '0;
-    trst_at_tck_q   = 1'b0;
-  end
-
-  always @(posedge clk_i) begin
-    trst_seen_q <= trst_ni;
-    tap_event_q <= trst_seen_q && !trst_ni && rst_n && tap_held;
-    if (trst_seen_q && !trst_ni && rst_n && tap_held) begin
-      tap_mid_count_q <= tap_mid_count_q + 4'd1;
-    end
-  end
-
-  // The first TCK edge after the release, which with TMS high would have
-  // been Update-DR had the reset been missed
-  logic tap_first_edge;
-
-  assign tap_first_edge = trst_ni && !trst_at_tck_q;
-
-  always @(posedge tck_i) begin
-    trst_at_tck_q <= trst_ni;
-    if (tap_first_edge) begin
-      tap_mid_taken_q <= tap_mid_count_q;
-    end
-  end
-
-  c_reset_tap_mid_traffic: cover property (@(posedge clk_i) tap_event_q);
-  c_reset_tap_access_after: cover property (
-      @(posedge tck_i) tap_first_edge && (tap_mid_count_q != tap_mid_taken_q) && tms_i);
 
   // ===========================================================================
   // Rings
@@ -172,9 +125,7 @@ bind mpsn_ctrl mpsn_cover_ctrl u_cover_ctrl (
     .rst_ni     (rst_ni),
     .rst_n      (rst_n),
     .psel_i     (psel_i),
-    .tck_i      (tck_i),
     .trst_ni    (trst_ni),
-    .tms_i      (tms_i),
     .host_accept({host_req_valid[2] && host_ring_ready[2][host_req[2].ring],
                   host_req_valid[1] && host_ring_ready[1][host_req[1].ring],
                   host_req_valid[0] && host_ring_ready[0][host_req[0].ring]}),

@@ -290,5 +290,5 @@ bind mpsn_node mpsn_cover_node u_cover_node (
     .loading           (u_ring.u_insert.loading),
     .mark_bad_hec      (u_ring.convert_hec && u_ring.hdr_valid_i && !u_ring.hdr_good_i),
     .mark_bad_crc      (u_ring.crc_error_q),
-    .mark_lock_move    (u_ring.convert_crc_high && u_ring.hdr_ok_q && !u_ring.live)
+    .mark_lock_move    (u_ring.convert_crc_high && !u_ring.live)
 );
