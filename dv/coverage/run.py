@@ -461,30 +461,34 @@ def main():
     for folder in ("obj", "data", "logs"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
-    # Builds, then runs
+    # Builds, with the tests of each build started as soon as it is built.
+    # The top-level and node testbenches take longest to build, so they go
+    # first.
     failures = []
-    keys = sorted({(test.top, test.filelist) for test in tests})
+    keys = sorted({(test.top, test.filelist) for test in tests},
+                  key=lambda key: (not key[1].startswith(("dv/tb/", "dv/unit/node/")), key))
     built = set()
+    passed = []
+    failed = []
+    seconds_of = {}
     workers = max(1, args.jobs // max(1, args.build_threads))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for key, reason, seconds in pool.map(lambda key: build(key, args), keys):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
+        builds = [build_pool.submit(build, key, args) for key in keys]
+        runs = []
+        for done in concurrent.futures.as_completed(builds):
+            key, reason, seconds = done.result()
             if reason:
                 failures.append(f"build {key[0]} ({key[1]}): {reason}")
                 print(f"FAIL   build {key[0]} ({key[1]}): {reason}")
             else:
                 built.add(key)
                 print(f"BUILT  {key[0]} ({key[1]}, {seconds:.0f} s)")
+                runs += [run_pool.submit(run, test, args) for test in tests
+                         if (test.top, test.filelist) == key]
             sys.stdout.flush()
-
-    runnable = [test for test in tests if (test.top, test.filelist) in built]
-    for test in tests:
-        if test not in runnable:
-            failures.append(f"{test.name}: not run, its build failed")
-    passed = []
-    failed = []
-    seconds_of = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for test, reason, seconds in pool.map(lambda test: run(test, args), runnable):
+        for done in concurrent.futures.as_completed(runs):
+            test, reason, seconds = done.result()
             seconds_of[test.name] = seconds
             if reason:
                 failed.append(test)
@@ -495,6 +499,13 @@ def main():
                 passed.append(test)
                 print(f"PASS   {test.name} ({seconds:.1f} s)")
             sys.stdout.flush()
+
+    for test in tests:
+        if (test.top, test.filelist) not in built:
+            failures.append(f"{test.name}: not run, its build failed")
+    order = {test.name: index for index, test in enumerate(tests)}
+    passed.sort(key=lambda test: order[test.name])
+    failed.sort(key=lambda test: order[test.name])
 
     # A test that fails from a random start is run once more from an all-zero
     # start. Its figures are shown apart and never count toward the target.
