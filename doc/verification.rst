@@ -104,16 +104,16 @@ the first three are named.
      - Hit by
    * - ``c_rule1_sync_pending``
      - rule 1, sync op answered PENDING while the host's entry is occupied
-     - ``node_smoke_1``, ``node_smoke_2``
+     - ``node_smoke_1``, ``node_smoke_2``, ``tb_stall`` and more
    * - ``c_rule1_sync_ok``
      - rule 1, sync op answered FINAL OK with the record
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
    * - ``c_rule2_pending``
      - rule 2, request already queued, PENDING
-     - not hit
+     - ``tb_late_response``, ``tb_stall``, ``tb_latency_codes`` and more
    * - ``c_rule3_no_record``
      - rule 3, retry without a record, NO_RECORD
-     - ``node_smoke_1``, ``node_smoke_2``
+     - ``node_smoke_1``, ``node_smoke_2``, ``tb_faultlog_causes`` and more
    * - ``c_rule4_replay``
      - rule 4, retry answered from the cached response
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_errors`` and more
@@ -122,121 +122,121 @@ the first three are named.
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
    * - ``c_rule6_busy``
      - rule 6, entry holds another request, BUSY
-     - ``node_smoke_1``, ``node_smoke_2``
+     - ``node_smoke_1``, ``node_smoke_2``, ``node_records`` and more
    * - ``c_rule7_inst_reset``
      - rule 7, instrument domain in reset
-     - ``node_smoke_1``, ``node_smoke_2``
+     - ``node_smoke_1``, ``node_smoke_2``, ``tb_reset_inst`` and more
    * - ``c_rule8_stalled``
      - rule 8, bridge stalled
-     - ``tb_m6_refusal``
+     - ``tb_m6_refusal``, ``node_bridge``, ``node_m6_refusal_cached``
    * - ``c_rule9_queue``
      - rule 9, request queued
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
    * - ``c_bcast_rule1_no_record``
      - rule 1, retry without a broadcast record, NO_RECORD acknowledgement
-     - not hit
+     - ``tb_m2_bcast_reset``, ``node_bcast``
    * - ``c_bcast_rule2_ack_again``
      - rule 2, record applied, acknowledgement inserted again
-     - ``node_smoke_1``, ``node_smoke_2``
+     - ``node_smoke_1``, ``node_smoke_2``, ``tb_bcast_silent`` and more
    * - ``c_bcast_rule3_apply``
      - rule 3, member with a free entry queues or applies the write
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed``
+     - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
    * - ``c_bcast_rule3_member_busy``
      - rule 3, member with a busy entry records s as not applied
-     - not hit
+     - ``tb_bcast_silent``, ``tb_faultlog_causes``
    * - ``c_cpl_ok``
      - code 0, OK
      - ``tb_directed``, ``tb_random``, ``tb_errors`` and more
    * - ``c_cpl_conflict``
      - code 1, CONFLICT
-     - ``tb_rmw_race``, ``tb_tap_rmw``
+     - ``tb_rmw_race``, ``tb_tap_rmw``, ``tb_latency_codes``
    * - ``c_cpl_timeout``
      - code 2, TIMEOUT
-     - not hit
+     - ``tb_late_response``, ``tb_stall``, ``tb_ring_down_isolation`` and more
    * - ``c_cpl_not_sent``
      - code 3, NOT_SENT
-     - not hit
+     - ``tb_faultlog_causes``
    * - ``c_cpl_busy``
      - code 4, BUSY
      - ``tb_m6_refusal``
    * - ``c_cpl_bridge_timeout``
      - code 5, BRIDGE_TIMEOUT
-     - not hit
+     - ``tb_latency_codes``, ``tb_faultlog_causes``
    * - ``c_cpl_inst_reset``
      - code 6, INST_RESET
-     - not hit
+     - ``tb_reset_inst``, ``tb_latency_codes``, ``tb_faultlog_causes`` and more
    * - ``c_cpl_no_record``
      - code 7, NO_RECORD
-     - not hit
+     - ``tb_faultlog_causes``
    * - ``c_cpl_bad_reg``
      - code 8, BAD_REG
-     - ``tb_directed``, ``ring_ops_1``, ``ring_ops_nobcast_1``
+     - ``tb_directed``, ``tb_latency_codes``, ``tb_gap_node_counters`` and more
    * - ``c_cpl_reserved``
      - code 9, RESERVED
-     - ``tb_tap_reset``, ``tb_reserve_vs_admitted``, ``ring_ops_1``
+     - ``tb_tap_reset``, ``tb_reserve_vs_admitted``, ``ring_ops_1`` and more
    * - ``c_cpl_node_failed``
      - code 10, NODE_FAILED
-     - not hit
+     - ``tb_stall``, ``tb_latency_codes``, ``tb_faultlog_causes`` and more
    * - ``c_cpl_ring_down``
      - code 11, RING_DOWN
-     - not hit
+     - ``tb_ring_down_isolation``
    * - ``c_cpl_poll_timeout``
      - code 12, POLL_TIMEOUT
      - ``tb_directed``, ``tb_seq_sweep``, ``tb_poll_timeout`` and more
    * - ``c_cpl_partial``
      - code 13, PARTIAL
-     - not hit
+     - ``tb_bcast_silent``, ``tb_m2_bcast_reset``, ``tb_faultlog_causes`` and more
    * - ``c_cpl_unsupported``
      - code 14, UNSUPPORTED
-     - ``tb_directed``, ``tb_tap_ops``, ``ring_ops_1``
+     - ``tb_directed``, ``tb_tap_ops``, ``tb_release_nobcast`` and more
    * - ``c_cpl_core_reset``
      - code 15, CORE_RESET, a handed-over TAP request ended by a core reset (also DR-08)
      - ``tb_tap_reset``, ``tap_1``, ``tap_2``
    * - ``c_reset_core_mid_traffic``
      - core reset while requests are held in the controller, TAP reset high
-     - not hit
+     - ``tb_reset_core``, ``tb_tap_reset``, ``tb_m1_core_reset`` and more
    * - ``c_reset_core_access_after``
      - APB access within two cycles of the release of that reset
-     - ``tb_reset_core``, ``tb_tap_reset``, ``tb_m1_core_reset``
+     - ``tb_reset_core``, ``tb_tap_reset``, ``tb_m1_core_reset`` and more
    * - ``c_reset_node_mid_traffic``
      - node ring-side reset while a request is queued or being decided, instrument reset high
-     - not hit
+     - ``tb_faultlog_causes``, ``tb_release_reset_first``, ``node_reset``
    * - ``c_reset_node_first_request``
      - a request decided within two packet times of the first SYNC after a ring-side reset
-     - ``tb_reset_node``
+     - ``tb_reset_node``, ``tb_release_reset_first``, ``node_delin``
    * - ``c_reset_inst_mid_traffic``
      - instrument reset while an access is queued, ring side out of reset
-     - not hit
+     - ``node_reset``, ``node_inst_reset_sweep``
    * - ``c_reset_inst_first_request``
      - a request answered INST_RESET after the release, crossing still down
-     - not hit
+     - ``node_reset``
    * - ``c_reset_tap_mid_traffic``
-     - TAP reset while TAP requests are held, core out of reset
-     - not hit
+     - TAP reset of any width while TAP requests handed over to the core are not completed, core out of reset
+     - ``tap_1``, ``tap_2``
    * - ``c_reset_tap_access_after``
      - TMS high at the first TCK edge after the release of that reset
-     - not hit
+     - not hit, waived
    * - ``c_node_lock_move``
      - lock move at a node (also DR-12)
-     - ``tb_m1_core_reset``
+     - ``tb_delin``, ``tb_m1_core_reset``, ``node_false_phase`` and more
    * - ``c_node_sync_loss``
      - loss of SYNC at a node
-     - ``tb_reset_core``, ``tb_tap_reset``, ``tb_m1_core_reset``
+     - ``tb_delin``, ``tb_reset_core``, ``tb_stall`` and more
    * - ``c_rx_lock_move``
      - lock move at the controller receiver (also DR-12)
-     - ``txrx_false_phase``, ``ring_m8_send_at_end``
+     - ``tb_delin``, ``txrx_false_phase``, ``ring_m8_send_at_end``
    * - ``c_rx_sync_loss``
      - loss of SYNC at the controller receiver
-     - not hit
+     - ``tb_delin``, ``tb_stall``, ``tb_ring_down_isolation`` and more
    * - ``c_insert_drain``
      - insertion buffer drained by an idle or PENDING packet
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
    * - ``c_insert_limit``
      - response dropped at INSERT_LIMIT
-     - not hit
+     - ``tb_ring_down_isolation``, ``tb_gap_node_counters``, ``node_insert``
    * - ``c_bridge_abort_before_raise``
      - abort confirmed before the access is raised
-     - ``bridge_random_1``, ``bridge_random_2``
+     - ``bridge_random_1``, ``bridge_random_2``, ``tb_bcast_silent`` and more
    * - ``c_bridge_abort_after_raise``
      - abort pending while a raised read or write is acknowledged
      - ``bridge_random_1``, ``bridge_random_2``, ``tb_tap_reset`` and more
@@ -245,25 +245,25 @@ the first three are named.
      - ``bridge_random_1``, ``bridge_random_2``
    * - ``c_mark_bad_hec``
      - bad HEC of a converted request
-     - ``tb_errors_3``, ``tb_reset_core``, ``tb_paired_errors_1`` and more
+     - ``tb_errors_3``, ``tb_delin``, ``tb_reset_core`` and more
    * - ``c_mark_bad_crc``
      - bad CRC-16 of a converted request (also the request side of DR-22)
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_errors`` and more
    * - ``c_mark_lock_move``
-     - lock move or loss of SYNC between the HEC and byte 14 of a converted request
-     - not hit
+     - lock move or loss of SYNC at the packet's phase between byte 1 and byte 14 of a converted request, whatever the HEC
+     - ``node_lock_move``
    * - ``c_fault_several_one_ring``
      - several records of one ring in one cycle
-     - not hit
+     - ``tb_faultlog_coincide``, ``ring_fault_meet_1``, ``errlog_1`` and more
    * - ``c_fault_lost_staging_full``
      - record lost to a full staging queue
-     - not hit
+     - ``errlog_1``, ``errlog_2``
    * - ``c_fault_lost_fifo_full``
      - record lost to a full FIFO
-     - not hit
+     - ``tb_faultlog_overflow``, ``tb_release_reset_first``, ``errlog_1`` and more
    * - ``c_late_response``
      - FINAL that reaches its tag in quarantine, after a timeout and retry
-     - ``tb_seq_sweep``, ``tb_poll_timeout``, ``ring_poll_1`` and more
+     - ``tb_late_response``, ``tb_seq_sweep``, ``tb_poll_timeout`` and more
    * - ``c_crc_byte_corrupt``
      - good HEC and a syndrome confined to one check byte
      - ``tb_errors``, ``tb_errors_3``, ``tb_crc_corrupt`` and more
@@ -272,16 +272,16 @@ the first three are named.
      - ``tb_tap_rmw``, ``ring_shared_rmw_1``
    * - ``c_resync_others_busy``
      - one ring resynchronizing while the other three have tags in use
-     - not hit
+     - ``tb_delin``, ``tb_ring_down_isolation``, ``tb_faultlog_coincide``
    * - ``c_bcast_silent_node``
      - broadcast phase ended at its last deadline, a node never answered
-     - not hit
+     - ``tb_bcast_silent``, ``tb_faultlog_causes``, ``ring_bcast_1`` and more
    * - ``c_dr01_poll_behind_write``
      - DR-01, poll held while its host has a tag on the node
      - ``tb_directed``, ``ring_poll_1``, ``ring_poll_after_write``
    * - ``c_dr02_unicast_behind_bcast``
      - DR-02, unicast held behind a broadcast of its host
-     - not hit
+     - ``ring_bcast_1``
    * - ``c_dr03_reserve_behind_other_host``
      - DR-03, reserve waits for another host's tag on the node
      - ``tb_reserve_vs_admitted``
@@ -290,7 +290,7 @@ the first three are named.
      - ``tb_directed``, ``tb_random``, ``tb_errors`` and more
    * - ``c_dr05_fence_wait``
      - DR-05, fenced sequencer entry waits for earlier completions
-     - ``tb_seq_sweep``, ``seq_1``, ``seq_2``
+     - ``tb_seq_sweep``, ``seq_1``, ``seq_2`` and more
    * - ``c_dr06_dst_reset_held``
      - DR-06, destination reset while the source holds a transfer
      - ``cdc_handshake_random_1``, ``cdc_handshake_random_2``, ``tb_reset_core`` and more
@@ -305,10 +305,10 @@ the first three are named.
      - ``ring_bcast_after_corrupted_write``
    * - ``c_dr10_ring_down_others_accept``
      - DR-10, ring down while another ring accepts requests
-     - not hit
+     - ``tb_ring_down_isolation``
    * - ``c_dr11_not_sent_ring_down``
      - DR-11, NOT_SENT while the ring is not up
-     - not hit
+     - not hit, waived
    * - ``c_dr13_all_tags_in_use``
      - DR-13, all 16 tags of a ring in use
      - ``tb_bcast_sync``, ``ring_basic_2``, ``ring_errors_1`` and more
@@ -317,19 +317,19 @@ the first three are named.
      - ``txrx_loop_1``, ``txrx_loop_2``, ``txrx_hec_escape_1`` and more
    * - ``c_dr15_non_member_record``
      - DR-15, non-member records a broadcast
-     - ``tb_directed``
+     - ``tb_directed``, ``node_bcast``
    * - ``c_dr16_stalled_retry_pending``
      - DR-16, retry of the held request answered PENDING while stalled
-     - not hit
+     - ``tb_stall``, ``tb_latency_codes``, ``node_bridge``
    * - ``c_dr17_reserve_behind_bcast``
      - DR-17, reserve waits for another host's broadcast
-     - not hit
+     - ``ring_bcast_1``, ``ring_reserve_vs_bcast``
    * - ``c_dr18_sync_after_node_reset``
      - DR-18, sync op makes a record valid after a reset cleared it
-     - not hit
+     - ``tb_faultlog_causes``, ``tb_release_reset_first``, ``node_records`` and more
    * - ``c_dr19_false_phase_ready``
      - DR-19, another phase reaches DELTA while the lock sees no bad header
-     - not measured yet
+     - ``tb_release_reset_first``, ``tb_gap_delin``, ``node_lock_move``
    * - ``c_dr20_cpl_fifo_over_64``
      - DR-20, more than 64 completions held or reserved
      - ``apb_1``, ``apb_2``
@@ -341,36 +341,35 @@ the first three are named.
      - ``tb_directed``, ``tb_random``, ``tb_errors`` and more
    * - ``c_m2_bad_ack_ends_bcast``
      - M-2, acknowledgement other than OK ends a broadcast
-     - not hit
+     - ``tb_m2_bcast_reset``, ``tb_faultlog_causes``, ``ring_bcast_sync_1``
    * - ``c_m3_retry_other_request``
      - M-3, retry with the record's number but another op or address
-     - ``node_smoke_1``, ``node_smoke_2``
+     - ``node_smoke_1``, ``node_smoke_2``, ``node_records`` and more
    * - ``c_m4_bcast_limit_resync``
      - M-4, 64 broadcasts since the last synchronization
-     - ``tb_bcast_sync``
+     - ``tb_bcast_sync``, ``ring_bcast_sync_1``
    * - ``c_m5_completion_after_record_moved``
      - M-5, access completes after its record moved on
-     - ``node_smoke_1``, ``node_smoke_2``
+     - ``node_smoke_1``, ``node_smoke_2``, ``node_records`` and more
    * - ``c_m6_refusal_replayed``
      - M-6, cached BUSY or STALLED replayed
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_m6_refusal``
+     - ``node_smoke_1``, ``node_smoke_2``, ``tb_m6_refusal`` and more
    * - ``c_m7_sync_drops_waiting``
      - M-7, sync op drops a response waiting for insertion
-     - ``node_smoke_1``, ``node_smoke_2``
+     - ``node_smoke_1``, ``node_smoke_2``, ``node_m7_sync_pending``
    * - ``c_m8_take_at_final``
      - M-8, transmitter takes a retransmission as the FINAL is accepted
      - ``ring_m8_send_at_end``
 
 
-The last run of ``make coverage`` counted 53 of 86 points, with no waiver,
-and so failed. That run is not a measure of the finished design: the node
-testbench build ran past its 900 s time-out on a loaded machine, so no
-``node_*`` test was counted, and the top-level tests that touch the fault
-log failed on an assertion of the fault-log staging then being changed, so
-their data was not merged. The reset points were changed after that run to
-cover a registered copy of each reset event, and ``c_dr19_false_phase_ready``
-was added during it, so neither has been measured yet. No point is waived,
-so every point listed as not hit is open until a full run reports it.
+Two points are waived in ``cover_waivers.txt``, and each is a known issue.
+``c_dr11_not_sent_ring_down`` is not reached because ``ring_not_sent_ring_down``
+breaks the ring only after its request has been sent, so every trial ends
+``TIMEOUT``. ``c_reset_tap_access_after`` is not reached because the unit
+tests that reset the TAP with requests in the core take the first TCK edge
+after the release with TMS low, and ``tb_tap_reset`` resets the TAP only
+after its last TAP request has completed in the core. The other 84 points
+are hit. Line and branch coverage are given in ``dv/coverage/README.rst``.
 
 Targets
 =======
@@ -386,16 +385,20 @@ that measured each are listed below.
      - Measured
      - Make target
    * - 20 M acknowledged writes/s per ring, 64-node ring
-     - 21.3 to 21.6 M/s on each of four loaded rings (85.8 M/s together),
-       21.0 to 22.6 M/s with one ring loaded at a time
-     - ``make test-long TESTS="tb_throughput tb_throughput_single"``
+     - 21.1 to 21.5 M/s on each of four loaded rings (85.0 M/s together)
+     - ``make test-long TESTS=tb_throughput``
    * - every transaction ends once at one corrupted byte in 10,000, within
        its budget plus two round trips
-     - passed
-     - ``make test TESTS=tb_errors``
+     - passed on seeds 1, 2 and 3, every APB completion checked whatever
+       its code, worst 4,241 cycles
+     - ``make test TESTS="tb_errors tb_errors_2 tb_errors_3"``
+   * - the same with cancelling error pairs around random targets
+     - passed on seeds 1, 2 and 3, 252 to 302 pairs a run, worst 8,807
+       cycles against a budget of 98,648
+     - ``make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"``
    * - back in SYNC within DELTA+1 packet times (112 bytes)
-     - controller 90 to 103 bytes, nodes 96 bytes, delineator alone at most
-       109 bytes
+     - controller 89 to 95 bytes, nodes 96 bytes, delineator alone at most
+       102 bytes
      - ``make test TESTS="tb_delin node_delin delin_1"``
    * - poll timeout no earlier than programmed and at most one interval late
      - 0.27 to 0.97 ticks late
@@ -403,6 +406,26 @@ that measured each are listed below.
 
 The throughput driver retries a refused write at its ring's next turn and
 reads every completion as it arrives, as firmware feeding four rings would.
+The latency of a completion is measured from the first transmission of its
+request at the ring monitor to its arrival in the completion FIFO, and the
+worst per ring and per code is printed by each test that checks it.
+
+Seeds
+=====
+
+Every test runs one fixed seed. The random and error tests run three seeds
+each in ``make test``, as listed below.
+
+==========================================  =======  ==========================================
+Tests                                       Seeds    Settings
+==========================================  =======  ==========================================
+``tb_random``, ``tb_random_2``, ``_3``      1, 2, 3  four rings of four nodes, 1,500 requests
+``tb_errors``, ``tb_errors_2``, ``_3``      1, 2, 3  one corrupted byte in 10,000, 2,500 requests
+``tb_paired_errors_1`` to ``_3``            1, 2, 3  cancelling pairs around random targets
+``node_random_1`` to ``_3``                 1, 2, 3  node testbench, random requests
+``ring_basic_1`` to ``_3``                  1, 2, 3  4, 8 and 6 nodes, 400 requests a host
+``ring_errors_1`` to ``_3``                 1, 2, 3  8, 3 and 6 nodes, 400 requests a host
+==========================================  =======  ==========================================
 
 Known Issues
 ============
@@ -416,41 +439,51 @@ its reason. No registered test fails.
 
    * - Item
      - Reason
-   * - Two errors that cancel in the CRC-16
-     - A node corrects the CRC-16 of a rewritten payload by the CRC of the
-       change, so the syndrome of an error in a request is carried into its
-       response. A second error of the same value in the same byte of the
-       response cancels it, and the response passes its check with a
-       payload the node did not intend. At one corrupted byte in 10,000 this
-       is about 3e-10 a packet, the same order as the undetected rate of any
-       CRC-16 at that error rate. No test shows it.
-   * - Fault log at the top level
-     - No top-level test compares ``FAULT_HEAD`` and ``FAULT_OVERFLOW``
-       with the reference model. The log is checked by its unit test and by
-       assertions, and the causes ``NOT_SENT`` and ``NO_RECORD`` were not
-       seen at the top level.
    * - Layout of the whole controller
      - The controller is laid out unit by unit. Its top-level glue and the
        links between units are timed only by the unit budgets of the SDC.
-   * - Timing margin
-     - Full-size synthesis leaves the controller about 130 ps at the slow
-       corner, in the engine's tag-table start and admission paths. The unit
-       layouts close, but the margin of those paths after a full layout is
-       not known.
+   * - Latency check
+     - Only APB completions are checked against the budget. TAP and
+       sequencer completions are not, and a request that was never sent
+       has no start time and is counted, not measured. ``BUSY``,
+       ``NO_RECORD``, ``NOT_SENT``, ``POLL_TIMEOUT`` and ``PARTIAL`` were
+       not provoked in a test with the check on.
+   * - Fault log at the top level
+     - With four nodes a ring, no top-level test fills a staging queue, and
+       the order of records of one cycle across rings and a ``FAULT_HEAD``
+       read in the cycle records move are not seen from the ports. These
+       are checked by the fault log's unit test and its assertions.
+   * - Node counter saturation
+     - ``HEC_ERRORS``, ``CRC_ERRORS`` and ``INSERT_DROPS`` are checked
+       exactly at the top level but not at saturation, which needs 65,535
+       events.
+   * - Exactly-once proof
+     - The proof of ``node_once`` takes the node record alone. It assumes
+       that the ring side holds a request's record from its decision to its
+       commit, and that the bridge applies an accepted access at most once
+       and answers truthfully. Both are checked by the node and bridge
+       tests, not by the proof.
    * - Protocol model sizes
-     - The message model runs with one node, one tag per host and small
-       sequence numbers, in three configurations. Finding M-4 (a node that
-       misses a whole cycle of broadcast numbers) needs two nodes and is
-       covered by reasoning and the periodic resynchronization test only.
-   * - TAP ticket reuse
-     - A TAP ticket can repeat while an older TAP request with the same
-       ticket is outstanding after 256 later TAP requests. The APB slave and
-       the sequencer never reuse one.
-   * - Crossing assumptions
-     - The bridge relies on reset skew below one core cycle and on a
-       maximum delay of one core cycle on its request and result words.
-       The constraints declare the clocks asynchronous but do not yet carry
-       those maximum delays.
-   * - Single seeds
-     - Most tests run one fixed seed in ``make test``. Other seeds were run
-       by hand for the node, ring and bridge tests only.
+     - The message model runs in four configurations with one tag per host
+       and small sequence numbers. The two-node configuration that reaches
+       finding M-4 has no unicast traffic, no resets and one host.
+   * - Controller gate-level test
+     - ``make gl-ctrl`` runs the synthesized netlist of the full build. The
+       routed unit netlists of the controller and the reduced builds are
+       not run at gate level.
+   * - Cover points not reached
+     - ``c_dr11_not_sent_ring_down`` (a ``NOT_SENT`` completion while the
+       ring is down) and ``c_reset_tap_access_after`` (a TAP access in the
+       first TCK cycle after a TAP reset that found requests in the core)
+       are waived, for the reasons given under Cover Points. Note that
+       ``tb_tap_reset`` resets the TAP after its requests have completed in
+       the core, not while they are held.
+   * - Coverage run
+     - The second and third seeds of ``tb_random``, ``tb_errors`` and
+       ``tb_paired_errors`` and the test ``tb_tap_ticket_wrap`` are left
+       out of ``make coverage`` (``dv/coverage/left_out.txt``). They run in
+       ``make test``.
+   * - Marked packet split by an insertion
+     - After a lock move in the middle of a conversion, a node can insert a
+       response at the new phase inside the converted packet. The packet
+       carries the failure mark and fails its check either way.

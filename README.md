@@ -29,8 +29,10 @@ own instrument clock.
 - 16-byte packets with no frame strobe, delineated at every node and at the
   controller from a CRC-8 header check over all 16 byte phases (HUNT,
   PRESYNC, SYNC, with ALPHA 7 and DELTA 6 by default).
-- A CRC-16 over header and payload, and payload scrambling seeded from the
-  header, so repeated register data cannot form false headers.
+- A CRC-16 over header, kind bits included, and payload, and payload
+  scrambling seeded from the header, so repeated register data cannot form
+  false headers. A node that converts a request it could not verify marks
+  its check bytes with a value that no single further byte error cancels.
 - 16 tags per ring, attempt deadlines fixed at tag allocation, retransmission
   with a retry flag, tag quarantine, per-node fail-fast and ring
   resynchronization by idle flush without disturbing the other rings.
@@ -42,6 +44,9 @@ own instrument clock.
   acknowledgement bitmap, and node reservation.
 - An asynchronous instrument bridge whose timeout code always means "not
   applied".
+- A fault log of 32 records behind a staging queue per ring, so records that
+  meet in one cycle are all kept, and hosts that never reuse an outstanding
+  ticket.
 - Build parameters that leave out the TAP, the sequencer or broadcast.
 
 The packet format, ports, register map and ordering rules are specified in
@@ -49,6 +54,11 @@ The packet format, ports, register map and ordering rules are specified in
 `doc/design_review.rst` the review findings and what covers each, and
 `doc/verification.rst` the testbenches, targets and known issues. The C
 register header is `sw/mpsn_regs.h`.
+
+## Release
+
+This is release 1.0. The `ID` register reads 0x4D50_0100, block 0x4D50 with
+major release 1 and minor release 0, and `tb_release_id` checks it.
 
 ## Building and testing
 
@@ -60,9 +70,11 @@ make lint test elab mutants formal coverage
 
 The command runs lint on every build, the unit and top-level tests, the
 elaboration check, the mutants, the formal proofs and line and branch
-coverage. Other targets: `make model` (protocol models), `make test-long`
-(long tests, throughput), `make synth` (full-size synthesis) and `make pnr`
-(layout, equivalence and gate-level tests of the units). The tools that run each step, their versions and their
+coverage with the test plan's cover points. Other targets: `make model`
+(protocol models), `make test-long` (long tests, throughput), `make synth`
+(full-size synthesis), `make gl-ctrl` (top-level test on the synthesized
+controller) and `make pnr` (layout, equivalence and gate-level tests of the
+units). The tools that run each step, their versions and their
 options are listed in `tools/README.rst`, and the layout flow in
 `syn/README.rst`.
 
@@ -73,21 +85,24 @@ make target named beside it. Targets are those of the requirements.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Acknowledged 32-bit writes per ring, four 64-node rings loaded through APB | 20 M/s per ring | 21.3 to 21.6 M/s per ring, 85.8 M/s together | `make test-long TESTS=tb_throughput` |
-| The same, one 64-node ring loaded at a time | 20 M/s | 21.0 to 22.6 M/s | `make test-long TESTS=tb_throughput_single` |
-| Transactions at one corrupted byte in 10,000 on every ring | each ends once, within its budget plus two round trips | passed | `make test TESTS=tb_errors` |
-| Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 90 to 103 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
+| Acknowledged 32-bit writes per ring, four 64-node rings loaded through APB | 20 M/s per ring | 21.1 to 21.5 M/s per ring, 85.0 M/s together | `make test-long TESTS=tb_throughput` |
+| Transactions at one corrupted byte in 10,000 on every ring | each ends once, within its budget plus two round trips | passed on three seeds, every APB completion checked, worst 4,241 cycles | `make test TESTS="tb_errors tb_errors_2 tb_errors_3"` |
+| The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 252 to 302 pairs a run | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
+| Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
 | Unit and top-level tests | all pass | 104 passed, 0 failed | `make test` |
 | Line and branch coverage of the RTL | 90 % | 98.0 % of lines, 96.5 % of branches, every exclusion with a reason | `make coverage` |
-| Formal proofs | all proved | 10 tasks proved, unbounded | `make formal` |
+| Formal proofs | all proved | 6 unbounded proofs and 6 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | see `dv/mutants/README.rst` | `make mutants` |
-| Protocol models | no error | 4 checks pass, 7 findings reproduced with their fix off | `make model` |
-| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +127 ps worst setup slack | `make synth` |
+| Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
+| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +179.9 ps worst setup slack over four runs | `make synth` |
+| Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,119 cycles checked | `make gl-ctrl` |
 
 Layout, equivalence and gate-level results of the node and of the
-controller's units are in `syn/README.rst` (`make pnr`). The controller is
-laid out unit by unit, not whole.
+controller's units are in `syn/README.rst` (`make pnr`). Every unit routes
+with no DRC violation and no negative slack at either corner, and every
+routed netlist is proved equal to its RTL. The controller is laid out unit
+by unit, not whole.
 
 ## Known issues
 
