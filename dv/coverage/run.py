@@ -187,22 +187,8 @@ def cover_points(args):
     return points
 
 
-def read_left_out(path):
-    """Tests of the CI group that the coverage run leaves out, with reasons."""
-    rows = {}
-    with open(path, encoding="utf-8") as handle:
-        for number, line in enumerate(handle, 1):
-            if not line.strip() or line.lstrip().startswith("#"):
-                continue
-            parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
-            if len(parts) != 2 or not all(parts):
-                sys.exit(f"{path}:{number}: expected 'test | reason'")
-            rows[parts[0]] = parts[1]
-    return rows
-
-
-def read_waivers(path):
-    """Rows of (point, reason, row number)."""
+def read_pairs(path, form):
+    """Rows of (first, second, row number) of a file of 'first | second' lines."""
     rows = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
@@ -210,9 +196,19 @@ def read_waivers(path):
                 continue
             parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
             if len(parts) != 2 or not all(parts):
-                sys.exit(f"{path}:{number}: expected 'cover point | reason'")
+                sys.exit(f"{path}:{number}: expected '{form}'")
             rows.append((parts[0], parts[1], number))
     return rows
+
+
+def read_left_out(path):
+    """Tests of the CI group that the coverage run leaves out, with reasons."""
+    return {test: reason for test, reason, _ in read_pairs(path, "test | reason")}
+
+
+def read_waivers(path):
+    """Rows of (point, reason, row number)."""
+    return read_pairs(path, "cover point | reason")
 
 
 def cover_hits(path, points):
