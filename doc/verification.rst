@@ -245,7 +245,7 @@ the first three are named.
      - ``bridge_random_1``, ``bridge_random_2``
    * - ``c_mark_bad_hec``
      - bad HEC of a converted request
-     - ``tb_errors_3``, ``tb_delin``, ``tb_reset_core`` and more
+     - ``tb_delin``, ``tb_reset_core``, ``tb_ring_down_isolation`` and more
    * - ``c_mark_bad_crc``
      - bad CRC-16 of a converted request (also the request side of DR-22)
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_errors`` and more
@@ -266,7 +266,7 @@ the first three are named.
      - ``tb_late_response``, ``tb_seq_sweep``, ``tb_poll_timeout`` and more
    * - ``c_crc_byte_corrupt``
      - good HEC and a syndrome confined to one check byte
-     - ``tb_errors``, ``tb_errors_3``, ``tb_crc_corrupt`` and more
+     - ``tb_errors``, ``tb_crc_corrupt``, ``tb_stall`` and more
    * - ``c_shared_rmw``
      - two hosts with rmw phases on one register at once
      - ``tb_tap_rmw``, ``ring_shared_rmw_1``

@@ -90,10 +90,11 @@ make target named beside it. Targets are those of the requirements.
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 252 to 302 pairs a run | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
-| Unit and top-level tests | all pass | 104 passed, 0 failed | `make test` |
-| Line and branch coverage of the RTL | 90 % | 98.0 % of lines, 96.5 % of branches, every exclusion with a reason | `make coverage` |
+| Unit and top-level tests | all pass | 143 passed, 0 failed | `make test` |
+| Line and branch coverage of the RTL | 90 % | 98.6 % of lines, 97.2 % of branches, every exclusion with a reason | `make coverage` |
+| Cover points of the test plan | every point hit or waived with a reason | 84 of 86 hit, 2 waived | `make coverage` |
 | Formal proofs | all proved | 6 unbounded proofs and 6 cover tasks pass, the node's exactly-once rule among them | `make formal` |
-| Mutants | all killed, at most two waived | see `dv/mutants/README.rst` | `make mutants` |
+| Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
 | Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +179.9 ps worst setup slack over four runs | `make synth` |
 | Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,119 cycles checked | `make gl-ctrl` |
