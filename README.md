@@ -65,12 +65,13 @@ major release 1 and minor release 0, and `tb_release_id` checks it.
 The test command, run by `.ci/run`, is:
 
 ```
-make lint test elab mutants formal coverage
+make -j2 --output-sync=target coverage lint test elab mutants formal
 ```
 
-The command runs lint on every build, the unit and top-level tests, the
-elaboration check, the mutants, the formal proofs and line and branch
-coverage with the test plan's cover points. Other targets: `make model`
+The command runs line and branch coverage with the test plan's cover points
+beside lint on every build, the unit and top-level tests, the elaboration
+check, the mutants and the formal proofs, two targets at a time. It took 27
+minutes on 8 cores and needs about 16 GB of memory. Other targets: `make model`
 (protocol models), `make test-long` (long tests, throughput), `make synth`
 (full-size synthesis), `make gl-ctrl` (top-level test on the synthesized
 controller) and `make pnr` (layout, equivalence and gate-level tests of the
