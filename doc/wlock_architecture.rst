@@ -105,7 +105,7 @@ the code write, the events, the class and the token release.
 Context RAM
 ===========
 
-The context word (``chan_ctx_t``) is 486 bits. Above 4,096 bits the RAM
+The context word (``chan_ctx_t``) is 491 bits. Above 4,096 bits the RAM
 wrapper maps it to register-file macros, eight 64-bit columns deep enough
 for ``NumChannels``. After reset the engine writes ``CtxDefault`` to every
 channel before it takes any operation.

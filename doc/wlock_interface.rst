@@ -113,7 +113,8 @@ cycle of the access phase when no more than one ADC response arrives in any
 ``NumChannels`` cycles more, while the engine initializes the contexts.
 
 An access ends with ``pslverr_o`` high, and has no effect, in each case
-below. A read that ends with an error returns zero.
+below. A read that ends with an error returns zero. A refused access is
+answered without wait states, also in the channel window.
 
 #. The address is unmapped, not word-aligned, or names a channel at or above
    ``NumChannels`` (event register or channel window).
@@ -161,8 +162,11 @@ are cleared by a write of any value. An event that is counted in the cycle
 of the clearing write is lost. Bits of ``IRQ_ENABLE`` and ``IRQ_PENDING``
 above ``NumChannels`` read as zero. The ``ADC_TIMEOUT`` value in use is the
 written value limited to the range 1 to F-1, where F is the frame length
-``NumChannels`` x ``SLOT_CYCLES``. ``STATUS.INIT_DONE`` rises when the
-contexts are initialized after a reset.
+``NumChannels`` x ``SLOT_CYCLES``. ``STATUS.HOLD`` is the synchronized
+``hold_i`` that the scheduler uses, ``STATUS.DAC_WAITING`` is high while a
+code is offered on the DAC port and not taken, and ``STATUS.INIT_DONE`` rises
+when the contexts are initialized after a reset. A write of ``RUN`` = 1
+while ``RUN`` is 1 has no effect on the frame.
 
 Servo Profiles
 --------------
@@ -174,10 +178,10 @@ are unmapped.
 ======  =============  ============  ===================================================================================
 Offset  Name           Reset         Fields
 ======  =============  ============  ===================================================================================
-0x00    ``GAIN_P``     0x0000_0800   [15:0] ``KP`` signed, [20:16] ``KP_SHIFT``
-0x04    ``GAIN_I``     0x0000_4000   [15:0] ``KI`` signed, [20:16] ``KI_SHIFT``
+0x00    ``GAIN_P``     0x0000_0000   [15:0] ``KP`` signed, [20:16] ``KP_SHIFT``
+0x04    ``GAIN_I``     0x0000_3200   [15:0] ``KI`` signed, [20:16] ``KI_SHIFT``
 0x08    ``DITHER``     0x4221_0020   [15:0] ``A``, [19:16] ``B``, [22:20] ``K_LOG2``, [26:24] ``N_LOG2``, [31:28] ``ERR_SHIFT``
-0x0C    ``LOCK``       0x0004_0030   [15:0] ``LOCK_THRESH``, [23:16] ``LOCK_COUNT``
+0x0C    ``LOCK``       0x0004_0058   [15:0] ``LOCK_THRESH``, [23:16] ``LOCK_COUNT``
 0x10    ``UNLOCK``     0x0003_012C   [15:0] ``UNLOCK_THRESH``, [23:16] ``UNLOCK_COUNT``
 0x14    ``LOSS``       0x0008_0403   [3:0] ``LOSS_SHIFT``, [15:8] ``LOSS_COUNT``, [23:16] ``RAIL_COUNT``
 0x18    ``MOTION``     0x0008_0040   [15:0] ``SLEW``, [31:16] ``MOVE_STEP``
@@ -185,7 +189,10 @@ Offset  Name           Reset         Fields
 0x20    ``LIMITS``     0x0000_0803   [7:0] ``REACQ_LIMIT``, [15:8] ``MISS_LIMIT``
 ======  =============  ============  ===================================================================================
 
-K = 2^``K_LOG2`` and N = 2^``N_LOG2``. A count field of zero acts as one.
+K = 2^``K_LOG2`` and N = 2^``N_LOG2``. A count of zero in ``LOCK_COUNT``,
+``UNLOCK_COUNT``, ``LOSS_COUNT`` or ``RAIL_COUNT`` acts as one. A run is
+compared with ``REACQ_LIMIT`` and ``MISS_LIMIT`` by "exceeds", and runs hold
+at 255, so a limit of 255 turns its check off.
 The reset profile gives A = 32, B = 1, K = 4, N = 4 and an update of
 F = 2N(B+K) = 40 samples of each channel, one a frame.
 
@@ -194,6 +201,11 @@ check them. With the 5 % thermal crosstalk between neighbouring rings, a
 neighbour that moves or sweeps must not outrun a locked channel, so
 0.05 x ``MOVE_STEP`` x F and 0.1 x N x ``SWEEP_STEP`` must each stay below
 ``SLEW``/2, with F in frames. The reset profile gives 16 and 12.8 against 32.
+A sweep moves each neighbour's resonance by 0.05 x (``SWEEP_STOP`` -
+``SWEEP_START``), so the sweep range of a channel must stay below 20 times
+the margin of each locked neighbour's resonance to its window edges. The
+reset sweep range is the whole code range and is meant to be narrowed by
+software to the expected resonance.
 
 Event Registers
 ---------------
@@ -326,23 +338,36 @@ no matched response by cycle t+T                       request ends in cycle t+T
 response that matches no outstanding request           dropped, ``RSP_DROPPED``
 =====================================================  ======================================================
 
-A late, duplicate or unknown response, or one with a channel at or above
-``NumChannels``, matches nothing. Every request therefore ends exactly once,
+A late, duplicate or unknown response, one with a channel at or above
+``NumChannels``, or one sampled in or before the cycle of its request's
+transfer, matches nothing. Every request therefore ends exactly once,
 and a channel never has two requests outstanding. A response that arrives
 while the block is in reset, or in the cycle its reset is released, is
 ignored.
+
+The request count of every channel is zero after reset and increments with
+every request, discarded ones included. A tag therefore returns after four
+requests of a channel, so the ADC must answer within three frames of a
+request or never. A response to a request made before a reset of the block
+can match a request made after it, so the ADC must drop its outstanding
+requests when the block is reset. The timeout of a request is the T in
+force when it is transferred.
 
 Events
 ------
 
 Sample events, missing-sample events and ticks wait in the event FIFO and
 enter the engine in order, one a cycle, each as soon as no operation of its
-channel is in the engine. Window operations enter only when the event FIFO
+channel is in the engine. A channel has at most one event in the FIFO, so a
+FIFO of ``NumChannels`` entries never overflows. Window operations enter only when the event FIFO
 is empty and no operation of their channel is in the engine. Two operations
 of one channel are never in the engine together.
 
-A command (a write to ``COMMAND``) that enters the engine while a request of
-its channel is outstanding marks that request discarded. The request then
+A request is outstanding from its slot start until the end of the cycle in
+which its event is placed in the FIFO (cycle t+1 for a response sampled in
+cycle t, cycle t+T for a timeout). A command (a write to ``COMMAND``) that
+enters the engine in a cycle in which a request of its channel is
+outstanding marks that request discarded. The request then
 ends as above but makes no event and is counted in ``DISCARDED`` in place of
 its own counter. ``RSP_FLAGGED`` and ``ADC_TIMEOUTS`` do not count it.
 
@@ -350,10 +375,12 @@ Sweep Token
 -----------
 
 Only the channel that holds the sweep token sweeps. A QUEUED channel gets
-the token in a tick at its slot when no channel holds it, so the token
-passes in slot order. The holder keeps it through the move to the sweep
-start, the sweep and the move to the peak, and releases it as it leaves that
-path for any other mode. A grant that finds its channel no longer QUEUED
+the token in a tick at its slot when no channel holds it and its ``hold_i``
+is unchanged, so the token passes in slot order. A token released at the
+write-back in cycle w is free from cycle w+1. The holder keeps it through the
+move to the sweep start, the sweep and the move to the peak, and releases it
+as it leaves that path for any other mode. A grant that the channel does not
+use, because it is no longer QUEUED or enters HOLD in the same operation,
 releases the token at once.
 
 Code Table
@@ -376,13 +403,15 @@ Output Code
 
 The output code of a channel follows its mode, as below. An operation that
 leaves a channel with an output code different from its last code written
-writes the new code to the code table. After a reset, the last code of
-every channel is taken as zero.
+writes the new code to the code table. After a reset the last code of
+every channel is unknown, so its first output code is always written.
 
 =================================  =====================================
 Mode                               Output code
 =================================  =====================================
-OFF                                none, the last code stays
+OFF                                none, the last code stays, except in
+                                   the operation where a move arrives
+                                   in OFF, which writes the bias
 QUEUED, MOVE, SWEEP, HOLD,         bias
 MANUAL, FAULT
 LOCKING, LOCKED                    bias + A in the plus phase,
@@ -396,8 +425,8 @@ An update is N dither periods, each a plus phase and a minus phase. A phase
 is B blanked samples followed by K kept samples. Only good samples are
 counted. A missing sample (timeout or error flag) is not counted, so both
 halves of an update always hold exactly K x N kept samples. The amplitude A,
-B, K and N are latched from the channel's profile at the start of each
-update.
+B, K, N and ``ERR_SHIFT`` are latched from the channel's profile at the
+start of each update.
 
 A good sample s in LOCKING or LOCKED is taken as follows, with i the count
 of good samples already in the phase.
@@ -421,8 +450,8 @@ Update Start
 ------------
 
 An update starts when a channel enters LOCKING, leaves HOLD into LOCKING,
-or ends an update and stays in LOCKING or LOCKED. At the start the profile
-values are latched, the phase counts and accumulators are cleared and the
+or ends an update and stays in LOCKING or LOCKED. At the start A, B, K,
+N and ``ERR_SHIFT`` are latched, the phase counts and accumulators are cleared and the
 plus phase begins. The window is then formed from the channel's ``MIN``
 and ``MAX`` and the latched A:
 
@@ -453,14 +482,17 @@ with reason RAIL and the results below are not stored.
    pp     = (KP x e) >>> KP_SHIFT                   32 bits signed
    t      = sat(I' + pp, 34)
    target = clamp(t >>> 16, lo, hi)
-   rail   = target is lo or hi
+   u      = sat(I1 + pp, 34)
+   rail   = (u >>> 16) < lo or (u >>> 16) > hi
    step   = clamp(target - bias, -SLEW, SLEW)
    bias'  = bias + step
 
 The integrator I is signed 34 bits with 16 fraction bits (Q18.16), in
 heater-code units, so it holds every 16-bit code with room for the
-saturation check. The last error, mean power, integrator, target and bias
-are stored, then the mode checks below run. |e| is the absolute value of e
+saturation check. The rail test takes the sum before the anti-windup
+clamp (u), so it is set while the servo asks for a code outside the window
+and not for a resonance just inside its edge. The last error, mean power,
+integrator, target and bias are stored, then the mode checks below run. |e| is the absolute value of e
 as a 17-bit number.
 
 Mode Checks at an Update End
@@ -493,8 +525,10 @@ cause loss or RAIL for cause rail. Otherwise it enters QUEUED.
 Sweep
 -----
 
-A sweep starts when the move to ``SWEEP_START`` arrives. The peak power is
-cleared, the peak code set to ``SWEEP_START``, and A, B, K and N latched. At
+A sweep starts when the move to ``SWEEP_START`` arrives, at the code the move
+arrived at. The peak power, both accumulators, the phase count and the
+period are cleared, the plus phase is set, the peak code is set to that
+code, and A, B, K and N latched. At
 each step the bias is held for B + K good samples, of which the last K are
 added to the power accumulator. At the end of a step the step power is the
 accumulator >> ``K_LOG2``. If it exceeds the peak power, it becomes the peak
@@ -563,6 +597,9 @@ a tick. A tick whose ``hold_i`` differs from the value taken stores it, and
 does nothing else. Then a holdable channel that is held enters HOLD, and a
 channel in HOLD that is no longer held leaves it. ``hold_i`` therefore
 reaches each channel at its next slot while ``RUN`` is 1, within one frame.
+The hold rule is also applied at the end of every other operation, so a
+channel that becomes holdable while it is held (by ENABLE or RESTART, or a
+MANUAL move, with ``hold_i`` taken high) enters HOLD in that operation.
 Entering HOLD removes the dither at once (output code bias) and sets the
 resume mode below. The token is released if held.
 
@@ -606,8 +643,8 @@ Meeting                                                    Outcome
 window access and a sample event of the same channel      the event goes first if it is in the event FIFO when the
                                                            access would enter, else the access goes first
 command while a request of the channel is outstanding      the command is applied, and the request is discarded
-configuration write during an update                       A, B, K and N apply from the next update start, every
-                                                           other field at the next update end or use
+configuration write during an update                       A, B, K, N and ``ERR_SHIFT`` apply from the next update
+                                                           start, every other field at the next update end or use
 profile write during an update                             as for a configuration write, for every channel using it
 park code or manual target written during a move           the move keeps its destination, the new value applies
                                                            at its next use
@@ -618,7 +655,8 @@ clearing write of a counter and a count in one cycle       the count is lost
 =========================================================  =======================================================
 
 A read of the window returns the context as left by every operation that
-entered the engine before it.
+entered the engine before it. An operation that enters the engine in cycle
+a uses the profile registers as they are in cycle a+1.
 
 Cycle Timing
 ============
@@ -644,7 +682,8 @@ and ``penable_i`` are first both high.
    end of that cycle.
 #. Events placed in one cycle are ordered response, timeout, tick.
 #. The head of the event FIFO enters the engine in the first cycle in which
-   no operation of its channel is in the engine. A window operation whose
+   no operation of its channel is in the engine and the contexts are
+   initialized. A window operation whose
    access phase starts in cycle p can enter in cycle p+1 at the earliest,
    and enters in the first cycle from then in which the FIFO is empty, no
    operation of its channel is in the engine, and the contexts are
@@ -659,7 +698,7 @@ and ``penable_i`` are first both high.
    register loads in every cycle in which it is empty or transfers, taking
    the first pending channel after the one it last offered, in channel
    order. A code pending in cycle w+1 with an idle port is therefore
-   offered from cycle w+2.
+   offered from cycle w+2. After reset the search starts at channel 0.
 
 The output latencies are listed below, counted from the write-back cycle w.
 
@@ -705,14 +744,15 @@ Clock              450 MHz at the ASAP7 slow corner, whole block laid out
 Engine throughput  one operation a cycle, every slot served at ``SLOT_CYCLES`` 16 with all
                    channels active and no DAC backpressure
 APB                global registers without wait states, channel window within 24 cycles under
-                   full sample load
-Acquisition        all 32 channels LOCKED within their serialized sweeps plus 32 updates each
+                   full sample load (at most one ADC response in any ``SLOT_CYCLES`` cycles)
+Acquisition        all 32 channels LOCKED, each within 32 updates of the end of its own sweep
 Accuracy           while LOCKED, mean detuning within FWHM/32 and every update within FWHM/8
 Tracking           a resonance drift of FWHM/64 per update causes no unlock
 Step               a step of FWHM/4 returns within FWHM/32 in 40 updates, neighbours stay LOCKED
 Hold               no bias change while held, and lock regained without a sweep after a hold in
                    which the resonance moved less than FWHM/8
-Range              lock and the accuracy target with the resonance near code 0, 32,768 and 65,535
+Range              lock and the accuracy target with the resonance 128 codes from each end of
+                   the code range, and at 32,768
 Neighbours         a channel disabled and re-enabled between two locked neighbours leaves both
                    LOCKED
 =================  ==============================================================================

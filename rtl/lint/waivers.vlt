@@ -17,3 +17,7 @@ lint_off -rule SYNCASYNCNET -file "*/mpsn_rst_sync.sv" -match "*flopped as both 
 // The package holds constants for the controller and the node, and every
 // build uses only part of them.
 lint_off -rule UNUSEDPARAM -file "*/mpsn_pkg.sv"
+
+// The wavelength-lock package holds the register map, and each unit uses
+// only its own part of it.
+lint_off -rule UNUSEDPARAM -file "*/mpsn_wlock_pkg.sv"

@@ -210,16 +210,16 @@ package mpsn_wlock_pkg;
   // Reset value of all four profiles. It keeps 0.05·MOVE_STEP·F and
   // 0.1·N·SWEEP_STEP below SLEW/2 with F = 2N(B+K) = 40 frames.
   localparam profile_t ProfileDefault = '{
-      kp:            16'sd2048,
+      kp:            16'sd0,
       kp_shift:      5'd0,
-      ki:            16'sd16384,
+      ki:            16'sd12800,
       ki_shift:      5'd0,
       amp:           16'd32,
       blank:         4'd1,
       k_log2:        3'd2,
       n_log2:        3'd2,
       err_shift:     4'd4,
-      lock_thresh:   16'd48,
+      lock_thresh:   16'd88,
       lock_count:    8'd4,
       unlock_thresh: 16'd300,
       unlock_count:  8'd3,
@@ -286,6 +286,8 @@ package mpsn_wlock_pkg;
     total_t                   lock_losses;
     total_t                   reacq_total;
     total_t                   misses;
+    logic [3:0]               err_shift;
+    logic                     code_valid;
   } chan_state_t;
 
   typedef struct packed {
