@@ -304,26 +304,31 @@ OFF, HOLD, MANUAL, FAULT           nothing
 
 A channel whose synchronized ``hold_i`` differs from the value its last
 request or tick carried gets a tick instead, in any mode. Every request and
-tick carries the synchronized ``hold_i`` of its slot start.
+tick carries the synchronized ``hold_i`` of the cycle in which it is
+issued.
 
-A channel that is to be served is skipped when one of the conditions below
-holds, and the slot is counted in the first counter that applies. A skipped
-slot makes no event.
+A channel that is to be served is served in the first cycle of its slot in
+which none of the conditions below holds, and it is tried again in every
+cycle of its slot until then, each time with the state of that cycle. It
+stops being tried when it no longer needs to be served. If a condition
+still holds in the last cycle of the slot, the slot is skipped and counted
+in the first counter that applies in that cycle. A skipped slot makes no
+event.
 
 #. ``SKIP_BUSY``: an operation of the channel is in the engine or waits in
    the event FIFO, a request of the channel is outstanding, or a window
    operation of the channel enters the engine in that cycle.
 #. ``SKIP_DAC``: a code of the channel waits in the code table or on the DAC
    port.
-#. ``SKIP_PORT`` (requests only): an earlier request still waits for
-   ``adc_req_ready_i``.
+#. ``SKIP_PORT`` (requests only): an earlier request is offered and is not
+   transferred in that cycle.
 
 Each skip also sets the ``STATUS`` bit of its reason.
 
 ADC Requests
 ------------
 
-A request is outstanding from its slot start until it ends. The timeout
+A request is outstanding from the cycle it is issued until it ends. The timeout
 counts from the cycle in which the request is transferred. A response is
 matched when its tag names an outstanding request by channel and count. The
 outcomes are listed below, where T is the ``ADC_TIMEOUT`` in use and t the
@@ -363,8 +368,8 @@ FIFO of ``NumChannels`` entries never overflows. Window operations enter only wh
 is empty and no operation of their channel is in the engine. Two operations
 of one channel are never in the engine together.
 
-A request is outstanding from its slot start until the end of the cycle in
-which its event is placed in the FIFO (cycle t+1 for a response sampled in
+A request is outstanding from the cycle in which it is issued until the end
+of the cycle in which its event is placed in the FIFO (cycle t+1 for a response sampled in
 cycle t, cycle t+T for a timeout). A command (a write to ``COMMAND``) that
 enters the engine in a cycle in which a request of its channel is
 outstanding marks that request discarded. The request then
@@ -673,9 +678,10 @@ and ``penable_i`` are first both high.
    in cycle p+2. Slot k of a frame then starts ``SLOT_CYCLES`` x k cycles
    after slot 0, and the next frame follows at once. A write that clears
    ``RUN`` in cycle p lets no slot start after cycle p.
-#. The decision at a slot start s uses the state of cycle s. A request is
-   then offered from cycle s+1 until it is transferred. A tick is placed in
-   the event FIFO at the end of cycle s.
+#. A request or tick is issued in the first cycle s of the slot in which
+   the channel can be served, by the state of cycle s. A request is then
+   offered from cycle s+1 until it is transferred. A tick is placed in the
+   event FIFO at the end of cycle s.
 #. A response sampled in cycle t is placed in the event FIFO at the end of
    cycle t+1. A request transferred in cycle t with no response by then ends
    in cycle t+T, and its missing-sample event is placed in the FIFO at the
@@ -690,8 +696,8 @@ and ``penable_i`` are first both high.
    initialized. Nothing enters in a cycle where the FIFO head waits.
 #. An operation that enters the engine in cycle a writes back in cycle a+8,
    and its channel is in the engine from cycle a to a+8.
-#. A channel is busy, in the sense of ``SKIP_BUSY``, from the slot start of
-   its request or tick until the write-back of the operation that ends it,
+#. A channel is busy, in the sense of ``SKIP_BUSY``, from the cycle in which
+   its request or tick is issued until the write-back of the operation that ends it,
    and for a discarded request until it ends. A window operation makes its
    channel busy from its entering cycle to its write-back.
 #. A code written at write-back w is pending from cycle w+1. The DAC port
@@ -719,7 +725,8 @@ reset synchronizer, so the block leaves reset at the second rising edge of
 (``pready_o`` included, so no APB access completes), and no ADC response
 is taken. A reset of the block in mid-traffic ends every outstanding
 request without an event and forgets every pending code. The DAC keeps the
-codes it has, and the block takes every last code as zero afterwards.
+codes it has, and the block writes the first output code of every channel
+after the reset, whatever its value.
 
 After reset every register holds its reset value, ``CTRL.RUN`` is 0, and the
 engine writes the reset context to every channel in its first

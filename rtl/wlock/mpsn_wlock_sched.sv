@@ -65,9 +65,11 @@ module mpsn_wlock_sched
   chan_t             slot_q;
   logic              running;
   logic              slot_start;
+  logic              slot_end;
 
   assign running    = run_i && run_q;
   assign slot_start = running && (slot_cycle_q == '0);
+  assign slot_end   = running && (slot_cycle_q == slot_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,12 +177,29 @@ module mpsn_wlock_sched
   assign want_req     = !hold_change && (slot_class == ClassSample);
   assign port_waiting = adc_req_valid_o && !adc_req_ready_i;
 
-  assign skip_busy    = slot_start && (want_tick || want_req) && slot_busy;
-  assign skip_dac     = slot_start && (want_tick || want_req) && !slot_busy && slot_dac;
-  assign skip_port    = slot_start && want_req && !slot_busy && !slot_dac && port_waiting;
-  assign issue_tick   = slot_start && want_tick && !slot_busy && !slot_dac;
-  assign issue_req    = slot_start && want_req && !slot_busy && !slot_dac && !port_waiting;
+  // A channel that cannot be served at its slot start is tried again in
+  // every later cycle of its slot, so that window polls or a code still on
+  // the DAC port do not cost the sample. Only the last cycle counts a skip.
+  logic deciding;
+  logic slot_open_q;
+
+  assign deciding     = slot_start || (running && slot_open_q);
+  assign issue_tick   = deciding && want_tick && !slot_busy && !slot_dac;
+  assign issue_req    = deciding && want_req && !slot_busy && !slot_dac && !port_waiting;
+  assign skip_busy    = deciding && slot_end && (want_tick || want_req) && slot_busy;
+  assign skip_dac     = deciding && slot_end && (want_tick || want_req) && !slot_busy && slot_dac;
+  assign skip_port    = deciding && slot_end && want_req && !slot_busy && !slot_dac && port_waiting;
   assign grant        = issue_tick && !hold_change && (slot_class == ClassQueue) && !token_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_open_q <= 1'b0;
+    end else if (!deciding || slot_end) begin
+      slot_open_q <= 1'b0;
+    end else begin
+      slot_open_q <= (want_tick || want_req) && !issue_tick && !issue_req;
+    end
+  end
 
   // ===========================================================================
   // Request port

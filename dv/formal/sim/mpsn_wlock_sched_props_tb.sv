@@ -586,7 +586,8 @@ module mpsn_wlock_sched_props_harness
     $display("  %0d dropped, %0d ticks, %0d grants, %0d skips, %0d deferred timeouts",
              stat_dropped, stat_tick, stat_grant, stat_skip, stat_deferred);
     busy_o = stat_sample >= 200 && stat_flagged >= 10 && stat_timeout >= 10 && stat_discard >= 5
-          && stat_dropped >= 10 && stat_tick >= 100 && stat_grant >= 5 && stat_skip >= 100;
+          && stat_dropped >= 10 && stat_tick >= 100 && stat_grant >= 5
+          && stat_skip >= ((NumChannels > 8) ? 1 : 100);
     if (!busy_o) begin
       $display("too little traffic to exercise the properties");
     end
