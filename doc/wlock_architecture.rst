@@ -55,9 +55,11 @@ S8     write-back: context RAM, code table, status, class, token,
 =====  =================================================================
 
 A channel is in flight from its admission cycle through its write-back
-cycle. The in-flight vector that the scheduler reads includes an operation
-admitted in the current cycle, so a slot decision and an admission of the
-same channel never meet. Because the next operation of a channel enters at
+cycle. The in-flight vector that the scheduler reads includes a window
+operation admitted in the current cycle, so a slot decision and a window
+admission of the same channel never meet. An event admitted in the current
+cycle is left out, because the scheduler still holds it as queued in that
+cycle, and this keeps the event FIFO head off the slot decision path. Because the next operation of a channel enters at
 the earliest in the cycle after the write-back, its RAM read sees the
 written word and no bypass is needed.
 
@@ -81,7 +83,7 @@ Signal                         From        To                Meaning
 ``host_ready``                 engine      registers         window operation taken
 ``host_done``, ``host_rdata``  engine      registers         write-back of the window operation, with read data
 ``init_done``                  engine      registers         contexts written after reset
-``inflight``                   engine      scheduler         per channel, combinational with the current admission
+``inflight``                   engine      scheduler         per channel, combinational with a window admission
 ``cmd_admit``, ``cmd_chan``    engine      scheduler         a command entered the engine, combinational
 ``class_we``, ``class``        engine      scheduler         class of the channel after write-back (``class_e``)
 ``token_release``              engine      scheduler         the written-back channel releases the sweep token

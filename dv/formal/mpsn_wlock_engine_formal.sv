@@ -134,6 +134,7 @@ module mpsn_wlock_engine_formal
   chan_t                   ref_chan_q   [WbLatency:1];
   logic  [NumChannels-1:0] ref_inflight;
   logic  [NumChannels-1:0] ref_taken;
+  logic  [NumChannels-1:0] ref_host_taken;
   logic  [      InitW-1:0] cycles_q;
 
   assign ev_taken   = ev_valid_i && ev_ready;
@@ -168,8 +169,10 @@ module mpsn_wlock_engine_formal
   always_comb begin
     ref_inflight = '0;
     ref_taken    = '0;
+    ref_host_taken = '0;
     for (int c = 0; c < NumChannels; c++) begin
       ref_taken[c] = taken && taken_chan == chan_t'(c);
+      ref_host_taken[c] = host_taken && host_op_i.chan == chan_t'(c);
       for (int s = 1; s <= WbLatency; s++) begin
         if (ref_valid_q[s] && ref_chan_q[s] == chan_t'(c)) begin
           ref_inflight[c] = 1'b1;
@@ -188,7 +191,7 @@ module mpsn_wlock_engine_formal
       p_wb_latency :
       assert (wb_valid == ref_valid_q[WbLatency] &&
                              (!wb_valid || wb_chan == ref_chan_q[WbLatency]));
-      p_inflight : assert (inflight == (ref_inflight | ref_taken));
+      p_inflight : assert (inflight == (ref_inflight | ref_host_taken));
       p_init_done : assert (init_done == (32'(cycles_q) >= NumChannels));
       p_admit_after_init : assert (!taken || init_done);
       p_host_alone : assert (!host_taken || !ev_valid_i);

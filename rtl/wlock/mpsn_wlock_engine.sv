@@ -126,13 +126,19 @@ module mpsn_wlock_engine
     end
   end
 
+  // The scheduler still counts an event as queued in the cycle it enters,
+  // so only a window operation entering now is added to the vector it
+  // reads. That keeps the event FIFO head off the scheduler's slot decision.
+  logic [NumChannels-1:0] host_onehot;
+
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
       admit_onehot[c] = admit && (admit_chan == chan_t'(c));
+      host_onehot[c]  = host_admit && (host_op_i.chan == chan_t'(c));
     end
   end
 
-  assign inflight_o  = inflight_q | admit_onehot;
+  assign inflight_o  = inflight_q | host_onehot;
   assign cmd_admit_o = host_admit && (host_op_i.kind == OpCommand);
   assign cmd_chan_o  = host_op_i.chan;
 

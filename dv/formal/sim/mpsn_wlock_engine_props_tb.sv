@@ -146,6 +146,7 @@ module mpsn_wlock_engine_props_harness
   chan_t                   ref_chan_q   [WbLatency:1];
   logic  [NumChannels-1:0] ref_inflight;
   logic  [NumChannels-1:0] ref_taken;
+  logic  [NumChannels-1:0] ref_host_taken;
   logic  [      InitW-1:0] cycles_q;
 
   assign ev_taken   = ev_valid && ev_ready;
@@ -179,8 +180,10 @@ module mpsn_wlock_engine_props_harness
   always_comb begin
     ref_inflight = '0;
     ref_taken    = '0;
+    ref_host_taken = '0;
     for (int c = 0; c < NumChannels; c++) begin
       ref_taken[c] = taken && taken_chan == chan_t'(c);
+      ref_host_taken[c] = host_taken && host_op.chan == chan_t'(c);
       for (int s = 1; s <= WbLatency; s++) begin
         if (ref_valid_q[s] && ref_chan_q[s] == chan_t'(c)) begin
           ref_inflight[c] = 1'b1;
@@ -201,7 +204,7 @@ module mpsn_wlock_engine_props_harness
   `MPSN_ASSERT(p_wb_after_taken, taken |-> ##WbLatency wb_valid && wb_chan == $past(taken_chan,
                                                                                     WbLatency),
                clk_i, rst_n)
-  `MPSN_ASSERT(p_inflight, inflight == (ref_inflight | ref_taken), clk_i, rst_n)
+  `MPSN_ASSERT(p_inflight, inflight == (ref_inflight | ref_host_taken), clk_i, rst_n)
   `MPSN_ASSERT(p_init_done, init_done == (32'(cycles_q) >= NumChannels), clk_i, rst_n)
   `MPSN_ASSERT(p_admit_after_init, taken |-> init_done, clk_i, rst_n)
   `MPSN_ASSERT(p_host_alone, host_taken |-> !ev_valid, clk_i, rst_n)
