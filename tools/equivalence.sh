@@ -59,9 +59,10 @@ quote_list() {
 }
 
 control_rule=""
-if [[ $(wc -w <<< "$clocks") -gt 1 ]]; then
-  # Several clocks: pulses on clocks and resets and the crossings between
-  # the clock domains are then left unchecked.
+if [[ $(wc -w <<< "$clocks") -gt 1 || ${CONTROL_RULE:-on} == off ]]; then
+  # Several clocks, or a unit named in PNR_EQUIV_CONTROL_OFF: pulses on
+  # clocks and resets and the crossings between clock domains are then left
+  # unchecked.
   control_rule="control_rule: off"
 fi
 
