@@ -40,6 +40,10 @@ $(call build, mpsn_ctrl,            rtl/mpsn_ctrl.f,     mpsn_ctrl)
 $(call build, mpsn_ctrl_notap,      rtl/mpsn_ctrl.f,     mpsn_ctrl,          TapEnable=0)
 $(call build, mpsn_ctrl_noseq,      rtl/mpsn_ctrl.f,     mpsn_ctrl,          SeqEnable=0)
 $(call build, mpsn_ctrl_nobcast,    rtl/mpsn_ctrl.f,     mpsn_ctrl,          BcastEnable=0)
+$(call build, mpsn_wlock,           rtl/mpsn_wlock.f,    mpsn_wlock)
+$(call build, mpsn_wlock_ch1,       rtl/mpsn_wlock.f,    mpsn_wlock,         NumChannels=1)
+$(call build, mpsn_wlock_ch64,      rtl/mpsn_wlock.f,    mpsn_wlock,         NumChannels=64 AdcW=16)
+$(call build, mpsn_wlock_macros,    rtl/mpsn_wlock.f $(MODELS), mpsn_wlock, , MPSN_ASAP7_MACROS)
 
 # Black boxes of the elaboration check, with the macros only where used
 CLOCK_GATE := mpsn_clock_gate
@@ -47,9 +51,10 @@ MACROS     := fakeram_256x128 fakeram_256x64 fakeregfile_128x64
 boxes_of    = $(CLOCK_GATE) $(if $(filter MPSN_ASAP7_MACROS,$(BUILD_DEFINES_$(1))),$(MACROS))
 
 # Blocks of full-size synthesis, with their reset ports
-SYNTH_BLOCKS           := mpsn_ctrl mpsn_node
-SYNTH_RESETS_mpsn_ctrl := rst_ni trst_ni
-SYNTH_RESETS_mpsn_node := rst_ni inst_rst_ni
+SYNTH_BLOCKS            := mpsn_ctrl mpsn_node mpsn_wlock
+SYNTH_RESETS_mpsn_ctrl  := rst_ni trst_ni
+SYNTH_RESETS_mpsn_node  := rst_ni inst_rst_ni
+SYNTH_RESETS_mpsn_wlock := rst_ni
 
 # =============================================================================
 # Targets
@@ -163,7 +168,7 @@ clean:
 PNR_DIR    = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/config.mk)
 PNR_UNITS := mpsn_node mpsn_ring_ctrl mpsn_seq mpsn_csr mpsn_error_log mpsn_tap mpsn_apb_slave \
-             mpsn_host_router mpsn_timebase
+             mpsn_host_router mpsn_timebase mpsn_wlock
 
 PNR_LIST_mpsn_node   := rtl/mpsn_node.f
 PNR_SDC_mpsn_node    := syn/mpsn_node.sdc
@@ -171,6 +176,10 @@ PNR_RESETS_mpsn_node := rst_ni inst_rst_ni
 PNR_CLOCKS_mpsn_node := clk_i inst_clk_i
 PNR_RESETS_mpsn_tap  := rst_ni trst_ni
 PNR_CLOCKS_mpsn_tap  := clk_i tck_i
+
+# The wavelength-lock controller is laid out whole, with its context macros
+PNR_LIST_mpsn_wlock  := rtl/mpsn_wlock.f
+PNR_SDC_mpsn_wlock   := syn/mpsn_wlock.sdc
 
 # Controller units take the controller's file list, the unit SDC and one clock
 pnr_list    = $(or $(PNR_LIST_$(1)),rtl/mpsn_ctrl.f)
@@ -225,7 +234,7 @@ $(PNR_LAYOUT_TARGETS): pnr-layout-%: pnr-synth-%
 	@grep -Eq '^result +pass$$' $(call pnr_reports,$*)/signoff.rpt || { echo "pnr $*: sign-off failed"; exit 1; }
 
 $(PNR_EQUIV_TARGETS): pnr-equiv-%:
-	$(PNR_EQUIV) $(call pnr_equiv_opts,$*,$(PNR_DIR)/$*/equiv,$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/synth/stages,$(call pnr_clocks,$*),-f $(call pnr_list,$*) -D MPSN_ASAP7_MACROS)
+	$(call pnr_equiv_env,$*) $(PNR_EQUIV) $(call pnr_equiv_opts,$*,$(PNR_DIR)/$*/equiv,$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/synth/stages,$(call pnr_clocks,$*),-f $(call pnr_list,$*) -D MPSN_ASAP7_MACROS)
 
 # The node test of dv/unit/node_gl on the synthesized and on the routed
 # netlist, from unknown state

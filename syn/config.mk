@@ -6,7 +6,7 @@
 # its netlist, are given on the command line. The units share one SDC.
 DESIGN_NAME     ?= mpsn_node
 SYN_DIR         := $(dir $(DESIGN_CONFIG))
-OWN_SDC_DESIGNS := mpsn_ctrl mpsn_node
+OWN_SDC_DESIGNS := mpsn_ctrl mpsn_node mpsn_wlock
 
 export PLATFORM        = asap7
 export DESIGN_NAME
@@ -26,8 +26,9 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Memory macros
 # =============================================================================
 
-# The sequencer list and completion queue, and the completion buffer of the
-# APB slave, sit in the controller. The macro models carry one corner, which
+# The sequencer list and completion queue and the completion buffer of the
+# APB slave sit in the controller, and the channel contexts in the
+# wavelength-lock controller. The macro models carry one corner, which
 # serves both.
 ifneq ($(DESIGN_NAME),mpsn_node)
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
@@ -64,4 +65,11 @@ endif
 ifeq ($(DESIGN_NAME),mpsn_apb_slave)
 export CORE_UTILIZATION = 20
 export MACRO_PLACE_HALO = 5 5
+endif
+
+# The wavelength-lock controller places the eight register files of its
+# channel contexts by script along the bottom and top edges
+ifeq ($(DESIGN_NAME),mpsn_wlock)
+export CORE_UTILIZATION    = 30
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)mpsn_wlock_macros.tcl
 endif
