@@ -35,10 +35,11 @@ Testbench             Tests                 Coverage
                                             status, heater thermal model, TIA gain), link fault model with single
                                             and cancelling paired errors, APB and JTAG drivers, sequencer access,
                                             reference model with fault-log prediction, exactly-once scoreboard and
-                                            a latency check on every APB completion, and wrapper tops of the three
-                                            reduced builds
+                                            a latency check on the completions of all three hosts, and wrapper tops
+                                            of the three reduced builds
 ``dv/unit/node``      ``node_*``            the node against its own transaction model, every decision rule, records,
-                                            insertion and drain, broadcast, delineation, bridge timeout, resets
+                                            insertion and drain, broadcast, delineation, bridge timeout, resets,
+                                            counters at saturation
 ``dv/unit/ring``      ``ring_*``            the ring controller with behavioural nodes, every operation, errors,
                                             late and unserved answers, fail-fast, reset, throughput on 64 nodes
 ``dv/unit/bridge``    ``bridge_*``          the instrument bridge with a stoppable instrument clock and both resets
@@ -93,7 +94,8 @@ also gives about once in 128 cases.
 
 The points, the case of each and the tests that hit it in the last run of
 ``make coverage`` are listed below. Where more than three tests hit a point
-the first three are named.
+the first three are named. In that run ``tb_paired_errors_1`` passed only
+from a zero start, so its hits are not counted (see Known Issues).
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +130,7 @@ the first three are named.
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_reset_inst`` and more
    * - ``c_rule8_stalled``
      - rule 8, bridge stalled
-     - ``tb_m6_refusal``, ``node_bridge``, ``node_m6_refusal_cached``
+     - ``tb_m6_refusal``, ``tb_latency_refused``, ``node_bridge`` and more
    * - ``c_rule9_queue``
      - rule 9, request queued
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
@@ -143,7 +145,7 @@ the first three are named.
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
    * - ``c_bcast_rule3_member_busy``
      - rule 3, member with a busy entry records s as not applied
-     - ``tb_bcast_silent``, ``tb_faultlog_causes``
+     - ``tb_bcast_silent``, ``tb_faultlog_causes``, ``tb_latency_deadline``
    * - ``c_cpl_ok``
      - code 0, OK
      - ``tb_directed``, ``tb_random``, ``tb_errors`` and more
@@ -155,10 +157,10 @@ the first three are named.
      - ``tb_late_response``, ``tb_stall``, ``tb_ring_down_isolation`` and more
    * - ``c_cpl_not_sent``
      - code 3, NOT_SENT
-     - ``tb_faultlog_causes``
+     - ``tb_faultlog_causes``, ``tb_latency_deadline``, ``tb_not_sent_ring_down``
    * - ``c_cpl_busy``
      - code 4, BUSY
-     - ``tb_m6_refusal``
+     - ``tb_m6_refusal``, ``tb_latency_refused``
    * - ``c_cpl_bridge_timeout``
      - code 5, BRIDGE_TIMEOUT
      - ``tb_latency_codes``, ``tb_faultlog_causes``
@@ -167,7 +169,7 @@ the first three are named.
      - ``tb_reset_inst``, ``tb_latency_codes``, ``tb_faultlog_causes`` and more
    * - ``c_cpl_no_record``
      - code 7, NO_RECORD
-     - ``tb_faultlog_causes``
+     - ``tb_faultlog_causes``, ``tb_latency_refused``
    * - ``c_cpl_bad_reg``
      - code 8, BAD_REG
      - ``tb_directed``, ``tb_latency_codes``, ``tb_gap_node_counters`` and more
@@ -179,7 +181,7 @@ the first three are named.
      - ``tb_stall``, ``tb_latency_codes``, ``tb_faultlog_causes`` and more
    * - ``c_cpl_ring_down``
      - code 11, RING_DOWN
-     - ``tb_ring_down_isolation``
+     - ``tb_ring_down_isolation``, ``tb_not_sent_ring_down``
    * - ``c_cpl_poll_timeout``
      - code 12, POLL_TIMEOUT
      - ``tb_directed``, ``tb_seq_sweep``, ``tb_poll_timeout`` and more
@@ -200,7 +202,7 @@ the first three are named.
      - ``tb_reset_core``, ``tb_tap_reset``, ``tb_m1_core_reset`` and more
    * - ``c_reset_node_mid_traffic``
      - node ring-side reset while a request is queued or being decided, instrument reset high
-     - ``tb_faultlog_causes``, ``tb_release_reset_first``, ``node_reset``
+     - ``tb_faultlog_causes``, ``tb_release_reset_first``, ``tb_latency_refused`` and more
    * - ``c_reset_node_first_request``
      - a request decided within two packet times of the first SYNC after a ring-side reset
      - ``tb_reset_node``, ``tb_release_reset_first``, ``node_delin``
@@ -212,10 +214,10 @@ the first three are named.
      - ``node_reset``
    * - ``c_reset_tap_mid_traffic``
      - TAP reset of any width while TAP requests handed over to the core are not completed, core out of reset
-     - ``tap_1``, ``tap_2``
+     - ``tb_tap_reset_held``, ``tap_1``, ``tap_2``
    * - ``c_reset_tap_access_after``
      - TMS high at the first TCK edge after the release of that reset
-     - not hit, waived
+     - ``tb_tap_reset_held``
    * - ``c_node_lock_move``
      - lock move at a node (also DR-12)
      - ``tb_delin``, ``tb_m1_core_reset``, ``node_false_phase`` and more
@@ -233,7 +235,7 @@ the first three are named.
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
    * - ``c_insert_limit``
      - response dropped at INSERT_LIMIT
-     - ``tb_ring_down_isolation``, ``tb_gap_node_counters``, ``node_insert``
+     - ``tb_ring_down_isolation``, ``tb_gap_node_counters``, ``node_insert`` and more
    * - ``c_bridge_abort_before_raise``
      - abort confirmed before the access is raised
      - ``bridge_random_1``, ``bridge_random_2``, ``tb_bcast_silent`` and more
@@ -245,7 +247,7 @@ the first three are named.
      - ``bridge_random_1``, ``bridge_random_2``
    * - ``c_mark_bad_hec``
      - bad HEC of a converted request
-     - ``tb_delin``, ``tb_reset_core``, ``tb_ring_down_isolation`` and more
+     - ``tb_delin``, ``tb_reset_core``, ``tb_integrity_write`` and more
    * - ``c_mark_bad_crc``
      - bad CRC-16 of a converted request (also the request side of DR-22)
      - ``node_smoke_1``, ``node_smoke_2``, ``tb_errors`` and more
@@ -275,7 +277,7 @@ the first three are named.
      - ``tb_delin``, ``tb_ring_down_isolation``, ``tb_faultlog_coincide``
    * - ``c_bcast_silent_node``
      - broadcast phase ended at its last deadline, a node never answered
-     - ``tb_bcast_silent``, ``tb_faultlog_causes``, ``ring_bcast_1`` and more
+     - ``tb_bcast_silent``, ``tb_faultlog_causes``, ``tb_latency_deadline`` and more
    * - ``c_dr01_poll_behind_write``
      - DR-01, poll held while its host has a tag on the node
      - ``tb_directed``, ``ring_poll_1``, ``ring_poll_after_write``
@@ -308,7 +310,7 @@ the first three are named.
      - ``tb_ring_down_isolation``
    * - ``c_dr11_not_sent_ring_down``
      - DR-11, NOT_SENT while the ring is not up
-     - not hit, waived
+     - ``tb_not_sent_ring_down``
    * - ``c_dr13_all_tags_in_use``
      - DR-13, all 16 tags of a ring in use
      - ``tb_bcast_sync``, ``ring_basic_2``, ``ring_errors_1`` and more
@@ -320,13 +322,13 @@ the first three are named.
      - ``tb_directed``, ``node_bcast``
    * - ``c_dr16_stalled_retry_pending``
      - DR-16, retry of the held request answered PENDING while stalled
-     - ``tb_stall``, ``tb_latency_codes``, ``node_bridge``
+     - ``tb_stall``, ``tb_latency_codes``, ``tb_latency_refused`` and more
    * - ``c_dr17_reserve_behind_bcast``
      - DR-17, reserve waits for another host's broadcast
      - ``ring_bcast_1``, ``ring_reserve_vs_bcast``
    * - ``c_dr18_sync_after_node_reset``
      - DR-18, sync op makes a record valid after a reset cleared it
-     - ``tb_faultlog_causes``, ``tb_release_reset_first``, ``node_records`` and more
+     - ``tb_faultlog_causes``, ``tb_release_reset_first``, ``tb_latency_refused`` and more
    * - ``c_dr19_false_phase_ready``
      - DR-19, another phase reaches DELTA while the lock sees no bad header
      - ``tb_release_reset_first``, ``tb_gap_delin``, ``node_lock_move``
@@ -341,7 +343,7 @@ the first three are named.
      - ``tb_directed``, ``tb_random``, ``tb_errors`` and more
    * - ``c_m2_bad_ack_ends_bcast``
      - M-2, acknowledgement other than OK ends a broadcast
-     - ``tb_m2_bcast_reset``, ``tb_faultlog_causes``, ``ring_bcast_sync_1``
+     - ``tb_m2_bcast_reset``, ``tb_faultlog_causes``, ``tb_latency_deadline`` and more
    * - ``c_m3_retry_other_request``
      - M-3, retry with the record's number but another op or address
      - ``node_smoke_1``, ``node_smoke_2``, ``node_records`` and more
@@ -362,14 +364,26 @@ the first three are named.
      - ``ring_m8_send_at_end``
 
 
-Two points are waived in ``cover_waivers.txt``, and each is a known issue.
-``c_dr11_not_sent_ring_down`` is not reached because ``ring_not_sent_ring_down``
-breaks the ring only after its request has been sent, so every trial ends
-``TIMEOUT``. ``c_reset_tap_access_after`` is not reached because the unit
-tests that reset the TAP with requests in the core take the first TCK edge
-after the release with TMS low, and ``tb_tap_reset`` resets the TAP only
-after its last TAP request has completed in the core. The other 84 points
-are hit. Line and branch coverage are given in ``dv/coverage/README.rst``.
+No point is waived, and ``cover_waivers.txt`` holds no row. All 86 points
+are hit. ``tb_not_sent_ring_down`` reaches ``c_dr11_not_sent_ring_down`` by
+holding three tags unsent with ``IDLE_MIN`` 1 while garbage into the
+receiver takes its ring down, and ``tb_tap_reset_held`` reaches
+``c_reset_tap_access_after`` by resetting the TAP from Exit1-DR while a TAP
+poll and a TAP write are held in the core.
+
+``tb_not_sent_ring_down`` checks the three completions with the reference
+model, ``NOT_SENT`` being the only code allowed, and checks that none of the
+writes left the controller or reached an instrument. It compares the fault
+log (``SYNC_LOST``, ``RING_DOWN`` and three ``NOT_SENT`` records) with the
+model's prediction, expects ``RING_DOWN`` for a request admitted while the
+ring is down, and expects a sync op before the next write of each pair.
+``tb_tap_reset_held`` checks that the request shifted in before the reset
+is never applied, that the first scan reads ``IDCODE``, that TAP requests
+are refused until the earlier poll can have ended and the first one
+accepted takes ticket 0, that the held write is applied exactly once and no
+completion of the earlier session is shown, and that the TAP reservation is
+released at the reset. Line and branch coverage are given in
+``dv/coverage/README.rst``.
 
 Targets
 =======
@@ -390,12 +404,17 @@ that measured each are listed below.
    * - every transaction ends once at one corrupted byte in 10,000, within
        its budget plus two round trips
      - passed on seeds 1, 2 and 3, every APB completion checked whatever
-       its code, worst 4,241 cycles
+       its code, worst 4,364 cycles
      - ``make test TESTS="tb_errors tb_errors_2 tb_errors_3"``
    * - the same with cancelling error pairs around random targets
-     - passed on seeds 1, 2 and 3, 252 to 302 pairs a run, worst 8,807
-       cycles against a budget of 98,648
+     - passed on seeds 1, 2 and 3, 279 to 300 pairs a run, worst 8,683
+       cycles against a budget of 82,280
      - ``make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"``
+   * - the same bound for TAP and sequencer completions, with ``BUSY``,
+       ``NO_RECORD``, ``NOT_SENT``, ``POLL_TIMEOUT`` and ``PARTIAL``
+     - passed for each code through each host, without injected errors,
+       worst figures under Completion Latency
+     - ``make test TESTS="tb_latency_refused tb_latency_deadline tb_not_sent_ring_down"``
    * - back in SYNC within DELTA+1 packet times (112 bytes)
      - controller 89 to 95 bytes, nodes 96 bytes, delineator alone at most
        102 bytes
@@ -406,9 +425,114 @@ that measured each are listed below.
 
 The throughput driver retries a refused write at its ring's next turn and
 reads every completion as it arrives, as firmware feeding four rings would.
-The latency of a completion is measured from the first transmission of its
-request at the ring monitor to its arrival in the completion FIFO, and the
-worst per ring and per code is printed by each test that checks it.
+
+Completion Latency
+==================
+
+A test that sets the budget check times every completion of the three
+hosts against the retry budget of the specification plus two ring round
+trips. The bound of a request is::
+
+   phases x ((R+1) x T + 16) + 32 + 2 x worst round trip of its ring
+
+The phases are those the op may take: one, one more for a sync op,
+``RMW_LIMIT`` more for an rmw, and one for each node of the ring for a
+broadcast that synchronizes the ring first. The 16 cycles cover the deadline
+scan and the 32 the hand-over of the completion. A poll adds its programmed
+timeout and one poll interval, in ticks. T and R are the larger of their
+values at acceptance and at completion, because either may have been in
+force at an allocation.
+
+The time runs from the first tag allocation of the request, its t0 in the
+specification, to its arrival in the completion store of its host, so a
+request that was never sent is bounded from its tag allocation as well. The
+allocations are recorded at the tag table of each ring by a bind of
+``dv/tb/mpsn_latency_probe.sv``, with the host and the ticket that the host
+sends through the rings (the TAP sends its entry index). A second bind
+records each completion as the completion router hands it to the port of
+its host, which takes it into its store in that cycle. The completion FIFO,
+the sequencer queue and the TAP show completions in the order they arrive,
+so each completion popped is matched to its arrival by that order and by its
+ring, code and ticket. The binds are listed in ``dv/tb/mpsn_tb_top.f`` only,
+so the controller netlist test has none, and a latency check there fails
+rather than pass unchecked.
+
+Requests refused at admission (``RESERVED``, ``NODE_FAILED``,
+``RING_DOWN`` and ``UNSUPPORTED``) and reserves and releases take no tag,
+and they are counted, not timed. TAP completions ended by a core reset carry
+``CORE_RESET`` and are not timed either. Any other completion without a tag
+allocation fails the test. Each test that checks the bound prints the worst
+latency per ring and per host and code.
+
+``tb_latency_refused`` provokes ``BUSY`` and ``NO_RECORD`` through each
+host, one host at a time, and ``tb_latency_deadline`` provokes ``NOT_SENT``,
+``POLL_TIMEOUT`` and ``PARTIAL`` after every op has ended ``OK`` through
+each host. ``tb_not_sent_ring_down`` holds a tag of each host unsent while
+its ring goes down. The cases are listed below.
+
+=====================  ===========================================================================
+Code                   Case
+=====================  ===========================================================================
+``BUSY``               the bridge is stalled by another host's write to an instrument that
+                       acknowledges 2,000 instrument cycles late, past the bridge timeout
+``NO_RECORD``          ring-side reset of the node between the first attempt and its retry,
+                       ``ATTEMPT_TIME`` 3,000 and ``RETRY_LIMIT`` 2
+``NOT_SENT``, up       ``IDLE_MIN`` 1, so no request leaves the controller, ``ATTEMPT_TIME`` 1,500
+                       and ``RETRY_LIMIT`` 0
+``NOT_SENT``, down     ``IDLE_MIN`` 1 and garbage into the receiver past ``DOWN_TIME``,
+                       ``ATTEMPT_TIME`` 8,000 and ``RETRY_LIMIT`` 0
+``POLL_TIMEOUT``       a poll that never matches, timeout 6 ticks, interval 2 ticks
+``PARTIAL``            broadcast to four members, one with its instrument clock stopped (APB and
+                       sequencer) or in instrument reset (TAP), ``ATTEMPT_TIME`` 1,500
+=====================  ===========================================================================
+
+Every completion is also checked by the reference model with exactly the
+expected code, and a request that ended ``NOT_SENT`` is checked never to
+have left the controller. The worst latency and its bound, in core cycles,
+measured by ``make test TESTS="tb_latency_refused tb_latency_deadline
+tb_not_sent_ring_down"`` are listed below. The worst ``OK`` is the write
+that held the stalled bridge in ``tb_latency_refused``.
+
+=====================  ===============  ===============  ===============
+Code                   APB              TAP              Sequencer
+=====================  ===============  ===============  ===============
+``OK``                 8,104 of 16,448  8,099 of 16,448  8,108 of 16,448
+``BUSY``               44 of 16,448     35 of 16,448     37 of 16,448
+``NO_RECORD``          3,059 of 9,064   3,053 of 9,064   3,047 of 9,064
+``NOT_SENT``, up       1,517 of 3,064   1,513 of 3,064   1,515 of 3,064
+``NOT_SENT``, down     8,009 of 8,064   8,014 of 8,064   8,009 of 8,064
+``POLL_TIMEOUT``       2,807 of 20,048  2,977 of 36,448  3,030 of 36,448
+``PARTIAL``            6,006 of 6,048   260 of 30,112    6,190 of 30,112
+=====================  ===============  ===============  ===============
+
+A phase that ends at its last deadline (``NOT_SENT``, and ``PARTIAL`` with
+a silent member) comes within 60 cycles of its bound, because the bound is
+that deadline plus the allowances for the scan, the hand-over and the round
+trips. The TAP broadcast ends at once on the ``INST_RESET``
+acknowledgement. The bounds
+of the TAP and sequencer polls and broadcasts include a sync phase, or one
+for each node of the ring, because those pairs were not synchronized
+before.
+
+Node Counters
+=============
+
+``node_counters`` drives ``HEC_ERRORS`` and ``CRC_ERRORS`` to 65,535 with
+real errors. Bad headers come in runs of 14 at the locked phase, each ended
+by a good one, with ALPHA 15, so the node stays in SYNC. The CRC-16 errors
+come from reads of the node with a good HEC and a corrupted check byte,
+which change nothing else. Each counter is read five events below its
+maximum, at its maximum and after 40 more events, against the count of the
+testbench model.
+
+``INSERT_DROPS`` would need 65,535 instrument accesses, so it is preloaded:
+the test forces the counter register to 65,532 for two cycles and releases
+it. Three rounds of real drops follow, two responses each, dropped at
+``INSERT_LIMIT`` 40 behind an insertion buffer kept occupied, which take the
+counter to 65,534, to its maximum and past it. Reads and an instrument
+reset then leave all three counters at 65,535, and a ring-side reset clears
+them to zero. The run takes 2.2 million core cycles, 4.3 s under
+``make test TESTS=node_counters``.
 
 Seeds
 =====
@@ -443,20 +567,20 @@ its reason. No registered test fails.
      - The controller is laid out unit by unit. Its top-level glue and the
        links between units are timed only by the unit budgets of the SDC.
    * - Latency check
-     - Only APB completions are checked against the budget. TAP and
-       sequencer completions are not, and a request that was never sent
-       has no start time and is counted, not measured. ``BUSY``,
-       ``NO_RECORD``, ``NOT_SENT``, ``POLL_TIMEOUT`` and ``PARTIAL`` were
-       not provoked in a test with the check on.
+     - TAP and sequencer completions are timed in directed tests without
+       injected byte errors, because the random error tests drive APB
+       requests only. Requests refused at admission are counted, not
+       timed. The check needs the probes of ``dv/tb``, so it runs on the
+       RTL only.
    * - Fault log at the top level
      - With four nodes a ring, no top-level test fills a staging queue, and
        the order of records of one cycle across rings and a ``FAULT_HEAD``
        read in the cycle records move are not seen from the ports. These
        are checked by the fault log's unit test and its assertions.
-   * - Node counter saturation
-     - ``HEC_ERRORS``, ``CRC_ERRORS`` and ``INSERT_DROPS`` are checked
-       exactly at the top level but not at saturation, which needs 65,535
-       events.
+   * - ``INSERT_DROPS`` preload
+     - ``INSERT_DROPS`` reaches saturation in ``node_counters`` from a
+       forced preload of 65,532, and only its last steps are real drops.
+       ``HEC_ERRORS`` and ``CRC_ERRORS`` reach it with real errors.
    * - Exactly-once proof
      - The proof of ``node_once`` takes the node record alone. It assumes
        that the ring side holds a request's record from its decision to its
@@ -471,18 +595,25 @@ its reason. No registered test fails.
      - ``make gl-ctrl`` runs the synthesized netlist of the full build. The
        routed unit netlists of the controller and the reduced builds are
        not run at gate level.
-   * - Cover points not reached
-     - ``c_dr11_not_sent_ring_down`` (a ``NOT_SENT`` completion while the
-       ring is down) and ``c_reset_tap_access_after`` (a TAP access in the
-       first TCK cycle after a TAP reset that found requests in the core)
-       are waived, for the reasons given under Cover Points. Note that
-       ``tb_tap_reset`` resets the TAP after its requests have completed in
-       the core, not while they are held.
+   * - Admission held by a TAP reset
+     - While requests of a session before a TAP reset still run, the TAP
+       port holds its host reset, which marks the node lookups of every ring
+       stale in every cycle (``look_change`` in ``mpsn_engine``), so no ring
+       admits a request of any host. In ``tb_tap_reset_held`` an APB write
+       on another ring completed 15,384 cycles after its acceptance, once
+       the earlier TAP poll of 40 ticks had ended
+       (``make test TESTS=tb_tap_reset_held``). A session held by a poll can
+       stall every host for up to its timeout. The specification sets no
+       bound on the wait in a ring queue, so the test passes and the RTL is
+       unchanged.
    * - Coverage run
      - The second and third seeds of ``tb_random``, ``tb_errors`` and
        ``tb_paired_errors`` and the test ``tb_tap_ticket_wrap`` are left
        out of ``make coverage`` (``dv/coverage/left_out.txt``). They run in
-       ``make test``.
+       ``make test``. In the last run, made on a machine loaded by other
+       work, ``tb_paired_errors_1`` ran past the 600 s limit from a random
+       start and passed from a zero start in 455 s, so that run failed its
+       target. It passes in ``make test``.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet

@@ -122,10 +122,18 @@ package mpsn_ref_pkg;
     logic [31:0]     cpl_data;
     longint unsigned cpl_at;
 
+    // Timing registers at acceptance, for the latency budget
+    int              attempt_time;
+    int              retry_limit;
+    int              tick_div;
+
     function new();
-      host    = 0;
-      allowed = CodeOk;
-      done    = 1'b0;
+      host         = 0;
+      allowed      = CodeOk;
+      done         = 1'b0;
+      attempt_time = 0;
+      retry_limit  = 0;
+      tick_div     = 0;
     endfunction
 
     function string describe();

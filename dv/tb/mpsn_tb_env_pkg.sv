@@ -259,23 +259,22 @@ package mpsn_tb_env_pkg;
     longint unsigned budget_worst [NumRings];
     logic [31:0]     desc_last  [int];
 
-    // Completion arrival at the APB host port, from CPL_LEVEL reads
-    longint unsigned cpl_seen_at [$];
-    int unsigned     cpl_arrived;
-    int unsigned     cpl_popped;
-    bit              level_watch;
-    bit              head_known;
-    longint unsigned head_at;
+    // Latency of every completion from its first tag allocation
+    longint unsigned latency_ring     [NumRings];
+    longint unsigned latency_code     [NumHostIds][16];
+    longint unsigned latency_limit    [NumHostIds][16];
+    int unsigned     latency_count    [NumHostIds][16];
+    int unsigned     latency_untagged [NumHostIds][16];
+    bit              probes_missing;
 
-    // Latency of every completion from its first transmission
-    int              latency_attempt [int];
-    int              latency_retry   [int];
-    longint unsigned latency_serial  [NumHostIds][NumRings][MaxNodes];
-    longint unsigned latency_ring    [NumRings];
-    longint unsigned latency_code    [16];
-    longint unsigned latency_limit   [16];
-    int unsigned     latency_count   [16];
-    int unsigned     latency_unsent  [16];
+    // Arrivals at the TAP and sequencer ports, with the last arrival of each
+    // ticket those hosts send through the rings
+    longint unsigned tap_slot_last   [int];
+    longint unsigned seq_ticket_last [int];
+    bit              seq_arrival_known;
+    longint unsigned seq_arrival_at;
+    longint unsigned seq_arrival_from;
+    int              seq_arrival_ticket;
 
     // TAP host
     mpsn_jtag_driver jtag;
@@ -318,17 +317,19 @@ package mpsn_tb_env_pkg;
         budget_worst[r] = 0;
         latency_ring[r] = 0;
       end
-      cpl_arrived = 0;
-      cpl_popped  = 0;
-      level_watch = 1'b0;
-      head_known  = 1'b0;
-      head_at     = 0;
-      for (int c = 0; c < 16; c++) begin
-        latency_code[c]   = 0;
-        latency_limit[c]  = 0;
-        latency_count[c]  = 0;
-        latency_unsent[c] = 0;
+      for (int h = 0; h < NumHostIds; h++) begin
+        for (int c = 0; c < 16; c++) begin
+          latency_code[h][c]     = 0;
+          latency_limit[h][c]    = 0;
+          latency_count[h][c]    = 0;
+          latency_untagged[h][c] = 0;
+        end
       end
+      probes_missing     = 1'b0;
+      seq_arrival_known  = 1'b0;
+      seq_arrival_at     = 0;
+      seq_arrival_from   = 0;
+      seq_arrival_ticket = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -377,8 +378,7 @@ package mpsn_tb_env_pkg;
         tb_error($sformatf("ticket %0d reused while outstanding", t.ticket));
       end
       pending[t.ticket] = t;
-      latency_attempt[t.ticket] = model.csr_field(RegAttempt);
-      latency_retry[t.ticket]   = model.csr_field(RegRetry);
+      timing_at_accept(t);
       if (t.op inside {OpRead, OpWrite, OpRmw, OpPoll}) begin
         node_order[t.ring][t.node].push_back(t);
       end
@@ -504,33 +504,37 @@ package mpsn_tb_env_pkg;
     // Completions
     // -------------------------------------------------------------------------
 
+    // The completion FIFO takes completions in the order its port does
     task automatic pop_completion(output bit got);
       logic [31:0]     head;
       logic [31:0]     data;
-      longint unsigned arrival;
+      host_arrival_t   arrival;
+      bit              arrived;
       mpsn_txn         done;
-      if (budget_check && !level_watch) begin
-        level_watch = 1'b1;
-        fork
-          watch_level();
-        join_none
-      end
       csr_read(RegCplHead, head);
       got = head[31];
       if (!got) begin
         return;
       end
-      arrival = head_arrival();
+      arrived = 1'b0;
+      if (host_arrivals[HostApb].size() != 0) begin
+        arrival = host_arrivals[HostApb].pop_front();
+        arrived = arrival.ticket == int'(head[7:0]) && arrival.ring == int'(head[21:20])
+               && arrival.code == int'(head[27:24]);
+      end
       data = 32'h0;
       if (head[30]) begin
         csr_read(RegCplData, data);
       end
-      cpl_popped++;
-      head_known = 1'b0;
       done = pending.exists(int'(head[7:0])) ? pending[int'(head[7:0])] : null;
       complete(int'(head[7:0]), int'(head[27:24]), int'(head[21:20]), head[30], data);
       if (budget_check && done != null) begin
-        check_latency(done, arrival);
+        if (arrived) begin
+          check_latency(done, done.ticket, done.push_at, arrival.at);
+        end else begin
+          tb_error($sformatf("%s code %s: no arrival at the APB port matches this completion",
+                             done.describe(), code_name(done.code)));
+        end
       end
     endtask
 
@@ -538,147 +542,161 @@ package mpsn_tb_env_pkg;
     // Completion latency
     // -------------------------------------------------------------------------
 
-    // CPL_LEVEL is read every few cycles while budgets are checked. Entries
-    // leave the FIFO in arrival order, so the read that first counts an entry
-    // bounds its arrival from above. An entry popped before any read counted
-    // it takes the time of its CPL_HEAD read.
-    task automatic watch_level();
-      logic [31:0] level;
-      while (budget_check) begin
-        csr_read(RegCplLevel, level);
-        while (cpl_arrived < cpl_popped + int'(level[7:0])) begin
-          cpl_seen_at.push_back(cycle);
-          cpl_arrived++;
-        end
-        repeat (8) @(posedge apb.vif.clk);
-      end
-      level_watch = 1'b0;
-    endtask
-
-    function longint unsigned head_arrival();
-      if (!head_known) begin
-        head_known = 1'b1;
-        if (cpl_seen_at.size() != 0) begin
-          head_at = cpl_seen_at.pop_front();
-        end else begin
-          head_at = cycle;
-          cpl_arrived++;
-        end
-      end
-      return head_at;
+    function void timing_at_accept(mpsn_txn t);
+      t.attempt_time = model.csr_field(RegAttempt);
+      t.retry_limit  = model.csr_field(RegRetry);
+      t.tick_div     = model.csr_field(RegTickDiv);
     endfunction
 
     // Budget of "Host Requests and Completions", Retry budget: every phase
-    // ends by (R+1) x T after its tag, acted on up to 16 cycles late, and the
-    // completion follows within 32 cycles. Phases are counted from the first
-    // transmission, and two ring round trips cover the gaps between phases.
-    function void check_latency(mpsn_txn t, longint unsigned at);
-      mon_pkt_t        req;
+    // ends by (R+1) x T after its tag is allocated, acted on up to 16 cycles
+    // late, and the completion follows within 32 cycles. A request is timed
+    // from the allocation of its first tag, and two ring round trips cover
+    // the gaps between its phases. A poll also has its timeout and one poll
+    // interval. T and R are the larger of their values at acceptance and
+    // now, because either may have been in force at an allocation. The
+    // phases are those of the host and the ticket it sent through the rings,
+    // started from a cycle on.
+    function void check_latency(mpsn_txn t, int ticket, longint unsigned from,
+                                longint unsigned at);
+      phase_start_t    start;
       longint unsigned first;
-      longint unsigned last;
       longint unsigned phase_time;
       longint unsigned limit;
       longint unsigned used;
       int              phases;
+      int              syncs;
       int              allowed;
-      bit              sync;
-      bit              started;
-      bit              have_seq;
-      logic [6:0]      last_seq;
-      pkt_op_e         last_op;
-      pkt_op_e         opener;
       int              attempt;
       int              retry;
+      int              tick;
+      int              interval;
+      int              rmw_limit;
+      int              h;
+      int              c;
       int              r;
-      int              n;
+      h = t.host;
+      c = t.code & 15;
       r = t.ring;
-      n = t.node;
-      if (!(t.op inside {OpRead, OpWrite, OpRmw, OpPoll})) begin
-        latency_unsent[t.code & 15]++;
+      if (!probes_bound) begin
+        if (!probes_missing) begin
+          tb_error("latency probes not bound, so no completion latency can be checked");
+          probes_missing = 1'b1;
+        end
         return;
       end
-      opener = (t.op == OpWrite) ? PktWrite : PktRead;
 
-      // Packets of this request, serialized per host and node
-      first    = 0;
-      last     = latency_serial[t.host][r][n];
-      phases   = 0;
-      sync     = 1'b0;
-      started  = 1'b0;
-      have_seq = 1'b0;
-      for (int i = 0; i < tx_req[r][n].size(); i++) begin
-        req = tx_req[r][n][i];
-        if (req.serial <= latency_serial[t.host][r][n] || int'(req.hdr.host) != t.host
-            || req.at < t.push_at || req.at > at) begin
+      phases = 0;
+      syncs  = 0;
+      first  = 0;
+      for (int i = phase_starts[r].size() - 1; i >= 0; i--) begin
+        start = phase_starts[r][i];
+        if (start.at < from) begin
+          break;
+        end
+        if (start.at > at || start.host != h || start.ticket != ticket) begin
           continue;
         end
-        if (!have_seq || req.hdr.seq != last_seq || req.hdr.op != last_op) begin
-          if (req.hdr.op == PktSync) begin
-            if (sync || started) begin
-              break;
-            end
-            sync = 1'b1;
-          end else if (!started) begin
-            if (req.hdr.op != opener) begin
-              break;
-            end
-            started = 1'b1;
-          end else if (!((t.op == OpRmw && req.hdr.op == PktCas)
-                         || (t.op == OpPoll && req.hdr.op == PktRead))) begin
-            break;
-          end
-          phases++;
-          have_seq = 1'b1;
-          last_seq = req.hdr.seq;
-          last_op  = req.hdr.op;
-          if (first == 0) begin
-            first = req.at;
-          end
-        end
-        last = req.serial;
+        phases++;
+        syncs += start.sync;
+        first  = start.at;
       end
-      latency_serial[t.host][r][n] = last;
-      if (first == 0) begin
-        latency_unsent[t.code & 15]++;
+
+      // Requests refused at admission take no tag and end at once
+      if (phases == 0) begin
+        if (c inside {CplReserved, CplNodeFailed, CplRingDown, CplUnsupported}
+            || t.op inside {OpReserve, OpRelease}) begin
+          latency_untagged[h][c]++;
+        end else begin
+          tb_error($sformatf("%s code %s: completed with no tag allocation seen", t.describe(),
+                             code_name(c)));
+        end
         return;
       end
 
-      attempt = model.csr_field(RegAttempt);
-      retry   = model.csr_field(RegRetry);
-      if (latency_attempt.exists(t.ticket) && latency_attempt[t.ticket] > attempt) begin
-        attempt = latency_attempt[t.ticket];
-      end
-      if (latency_retry.exists(t.ticket) && latency_retry[t.ticket] > retry) begin
-        retry = latency_retry[t.ticket];
-      end
+      attempt   = (t.attempt_time > model.csr_field(RegAttempt)) ? t.attempt_time
+                                                                 : model.csr_field(RegAttempt);
+      retry     = (t.retry_limit > model.csr_field(RegRetry)) ? t.retry_limit
+                                                              : model.csr_field(RegRetry);
+      tick      = (t.tick_div > model.csr_field(RegTickDiv)) ? t.tick_div
+                                                             : model.csr_field(RegTickDiv);
+      tick      = (tick == 0) ? 1 : tick;
+      rmw_limit = (model.csr_field(RegRmwLimit) == 0) ? 1 : model.csr_field(RegRmwLimit);
+      interval  = (t.poll_interval < 1) ? 1 : t.poll_interval;
       phase_time = longint'(retry + 1) * attempt + 16;
       case (t.op)
-        OpRmw:   allowed = 1 + model.csr_field(RegRmwLimit);
-        OpPoll:  allowed = 1;
-        default: allowed = 1;
+        OpRmw:       allowed = 1 + rmw_limit + ((syncs != 0) ? 1 : 0);
+        OpBroadcast: allowed = 1 + ((syncs != 0) ? ring_nodes[r] : 0);
+        default:     allowed = 1 + ((syncs != 0) ? 1 : 0);
       endcase
-      allowed += sync;
       if (t.op != OpPoll && phases > allowed) begin
-        tb_error($sformatf("%s code %s: %0d phases sent, the budget allows %0d", t.describe(),
-                           code_name(t.code), phases, allowed));
+        tb_error($sformatf("%s code %s: %0d phases started, the budget allows %0d", t.describe(),
+                           code_name(c), phases, allowed));
+      end
+      if (t.op != OpBroadcast && syncs > 1) begin
+        tb_error($sformatf("%s code %s: %0d sync phases", t.describe(), code_name(c), syncs));
       end
       limit = longint'(allowed) * phase_time + 32 + 2 * ring_trip_max[r];
       if (t.op == OpPoll) begin
-        limit += longint'(t.poll_timeout + 1) * model.csr_field(RegTickDiv);
+        limit += longint'(t.poll_timeout + interval) * tick;
       end
       used = at - first;
-      latency_count[t.code & 15]++;
+      latency_count[h][c]++;
       if (used > latency_ring[r]) begin
         latency_ring[r] = used;
       end
-      if (used > latency_code[t.code & 15]) begin
-        latency_code[t.code & 15]  = used;
-        latency_limit[t.code & 15] = limit;
+      if (used > latency_code[h][c]) begin
+        latency_code[h][c]  = used;
+        latency_limit[h][c] = limit;
       end
       if (used > limit) begin
-        tb_error($sformatf("%s code %s: completed %0d cycles after its first packet at %0d, budget %0d for %0d phases",
-                           t.describe(), code_name(t.code), used, first, limit, allowed));
+        tb_error($sformatf("%s code %s: completed %0d cycles after its first tag at %0d, budget %0d for %0d phases",
+                           t.describe(), code_name(c), used, first, limit, allowed));
       end
+    endfunction
+
+    // Arrival of a TAP completion at its port. Completions are shown in the
+    // order they reach the TAP, so the first arrival since the request was
+    // offered with its ring and code is its own. Those before it were ended
+    // by a core reset or discarded after a TAP reset. The TAP sends its entry
+    // index through the rings in place of its ticket.
+    function bit tap_arrival(mpsn_txn t, int ring, int code, output int slot,
+                             output longint unsigned from, output longint unsigned at);
+      int tap;
+      tap = int'(HostTap);
+      for (int i = 0; i < host_arrivals[tap].size(); i++) begin
+        host_arrival_t a;
+        a = host_arrivals[tap][i];
+        if (a.ring == ring && a.code == code && a.at >= t.push_at) begin
+          slot = a.ticket;
+          at   = a.at;
+          from = t.push_at;
+          if (tap_slot_last.exists(slot) && tap_slot_last[slot] > from) begin
+            from = tap_slot_last[slot];
+          end
+          tap_slot_last[slot] = at;
+          for (int k = 0; k <= i; k++) begin
+            void'(host_arrivals[tap].pop_front());
+          end
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Latency of a sequencer completion popped by seq_pop. The test gives the
+    // request with push_at no later than the start of its list.
+    function void seq_latency(mpsn_txn t);
+      if (!budget_check) begin
+        return;
+      end
+      if (!seq_arrival_known) begin
+        tb_error($sformatf("%s code %s: no arrival at the sequencer port matches this completion",
+                           t.describe(), code_name(t.code)));
+        return;
+      end
+      check_latency(t, seq_arrival_ticket,
+                    (seq_arrival_from > t.push_at) ? seq_arrival_from : t.push_at, seq_arrival_at);
     endfunction
 
     task automatic drain(int limit = 400000);
@@ -1056,6 +1074,19 @@ package mpsn_tb_env_pkg;
           break;
         end
       end
+      if (code != CplCoreReset) begin
+        longint unsigned from;
+        longint unsigned arrival;
+        int              slot;
+        if (tap_arrival(t, ring, code, slot, from, arrival)) begin
+          if (budget_check) begin
+            check_latency(t, slot, from, arrival);
+          end
+        end else if (budget_check) begin
+          tb_error($sformatf("%s code %s: no arrival at the TAP port matches this completion",
+                             t.describe(), code_name(code)));
+        end
+      end
       if (final_check && code != CplCoreReset) begin
         string msg;
         msg = check_final(t);
@@ -1154,6 +1185,7 @@ package mpsn_tb_env_pkg;
         t.host    = HostTapId;
         t.ticket  = tap_next_ticket;
         t.push_at = offered_at;
+        timing_at_accept(t);
         model.other_hosts = 1'b1;
         tap_next_ticket = (tap_next_ticket + 1) % 256;
 
@@ -1261,6 +1293,20 @@ package mpsn_tb_env_pkg;
       if (!got && head != 32'h0) begin
         tb_error($sformatf("SEQ_CQ_HEAD %08h without valid is not zero", head));
       end
+
+      // The queue takes completions in the order its port does
+      if (got) begin
+        host_arrival_t a;
+        seq_arrival_known = 1'b0;
+        if (host_arrivals[HostSeqId].size() != 0) begin
+          a = host_arrivals[HostSeqId].pop_front();
+          seq_arrival_known  = (a.ring == ring) && (a.code == code);
+          seq_arrival_at     = a.at;
+          seq_arrival_ticket = a.ticket;
+          seq_arrival_from   = seq_ticket_last.exists(a.ticket) ? seq_ticket_last[a.ticket] : 0;
+          seq_ticket_last[a.ticket] = a.at;
+        end
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -1302,11 +1348,13 @@ package mpsn_tb_env_pkg;
           $display("SUMMARY latency ring %0d worst %0d cycles", r, latency_ring[r]);
         end
       end
-      for (int c = 0; c < 16; c++) begin
-        if (latency_count[c] != 0 || latency_unsent[c] != 0) begin
-          $display("SUMMARY latency code %s worst %0d cycles of %0d allowed, %0d measured, %0d not measured",
-                   code_name(c), latency_code[c], latency_limit[c], latency_count[c],
-                   latency_unsent[c]);
+      for (int h = 0; h < NumHostIds; h++) begin
+        for (int c = 0; c < 16; c++) begin
+          if (latency_count[h][c] != 0 || latency_untagged[h][c] != 0) begin
+            $display("SUMMARY latency host %0d code %s worst %0d cycles of %0d allowed, %0d measured, %0d without a tag",
+                     h, code_name(c), latency_code[h][c], latency_limit[h][c],
+                     latency_count[h][c], latency_untagged[h][c]);
+          end
         end
       end
     endfunction

@@ -151,6 +151,29 @@ package mpsn_tb_pkg;
   longint unsigned ring_trip_max [NumRings];
 
   // ===========================================================================
+  // Phase starts and host completions, from the latency probes
+  // ===========================================================================
+
+  typedef struct {
+    int              host;
+    int              ticket;
+    bit              sync;
+    int              tag;
+    longint unsigned at;
+  } phase_start_t;
+
+  typedef struct {
+    int              ring;
+    int              ticket;
+    int              code;
+    longint unsigned at;
+  } host_arrival_t;
+
+  bit            probes_bound = 1'b0;
+  phase_start_t  phase_starts  [NumRings][$];
+  host_arrival_t host_arrivals [NumHosts][$];
+
+  // ===========================================================================
   // Check functions, written independently of the design package
   // ===========================================================================
 

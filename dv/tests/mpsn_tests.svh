@@ -1515,6 +1515,7 @@ typedef struct {
   bit          fence;
   bit          on_timeout;
   int          skip;
+  int          acks;
 } seq_entry_t;
 
 function automatic seq_entry_t seq_entry(host_op_e op, int ring, int node, logic [15:0] addr,
@@ -1531,6 +1532,7 @@ function automatic seq_entry_t seq_entry(host_op_e op, int ring, int node, logic
   e.fence      = 1'b0;
   e.on_timeout = 1'b0;
   e.skip       = 0;
+  e.acks       = 0;
   return e;
 endfunction
 
@@ -1548,8 +1550,8 @@ endfunction
 task automatic seq_load(int first, seq_entry_t list [$]);
   foreach (list[i]) begin
     logic [31:0] words [5];
-    words[0] = {6'h0, list[i].on_timeout, list[i].fence, 1'b0, 7'h0, 2'b00, 6'(list[i].node),
-                2'b00, 2'(list[i].ring), 1'b0, 3'(list[i].op)};
+    words[0] = {6'h0, list[i].on_timeout, list[i].fence, 1'b0, 7'(list[i].acks), 2'b00,
+                6'(list[i].node), 2'b00, 2'(list[i].ring), 1'b0, 3'(list[i].op)};
     words[1] = {7'h0, 9'(list[i].skip), list[i].addr};
     words[2] = list[i].data;
     words[3] = list[i].mask;
@@ -3005,6 +3007,7 @@ endtask
 `include "mpsn_tests_faultlog.svh"
 `include "mpsn_tests_release.svh"
 `include "mpsn_tests_gaps.svh"
+`include "mpsn_tests_hosts.svh"
 
 // =============================================================================
 // Test selection
@@ -3044,11 +3047,13 @@ task automatic run_test(string name);
       bit found_faultlog;
       bit found_release;
       bit found_gaps;
+      bit found_hosts;
       run_test_integrity(name, found_integrity);
       run_test_faultlog(name, found_faultlog);
       run_test_release(name, found_release);
       run_test_gaps(name, found_gaps);
-      if (!found_integrity && !found_faultlog && !found_release && !found_gaps) begin
+      run_test_hosts(name, found_hosts);
+      if (!found_integrity && !found_faultlog && !found_release && !found_gaps && !found_hosts) begin
         tb_error($sformatf("unknown test %s", name));
       end
     end

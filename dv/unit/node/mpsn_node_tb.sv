@@ -2237,6 +2237,7 @@ module mpsn_node_tb;
       "payload_twice":    test_payload_twice();
       "lock_move":        test_lock_move();
       "fresh_check":      test_fresh_check();
+      "counters":         test_counters();
       default:   check(1'b0, {"unknown test ", test_name});
     endcase
 

@@ -1828,3 +1828,179 @@ task automatic test_fresh_check();
   check(inserted == 4, $sformatf("%0d insertions seen, expected 4", inserted));
   finish_checks(1'b1);
 endtask
+
+// ===========================================================================
+// Counter saturation
+// ===========================================================================
+
+localparam int    CounterTop   = 16'hFFFF;
+localparam int    CountBelow   = 5;
+localparam int    PreloadDrops = 16'hFFFC;
+
+// Checks a counter read against a count kept by the test, which the counter
+// follows up to its maximum
+task automatic expect_counter(string what, reg_addr_t addr, int count);
+  word_t value;
+  int    want;
+  want = (count > CounterTop) ? CounterTop : count;
+  local_read(2, addr, value);
+  $display("NOTE    %s: read %0d, expected %0d after %0d events", what, value, want, count);
+  check(value == 32'(want), $sformatf("%s: read %0d, expected %0d from %0d events", what, value,
+                                      want, count));
+endtask
+
+// Idle packet with a bad HEC whose corrupted byte forms no good header at
+// another phase, so the lock cannot move
+task automatic bad_hec_idle(output pkt_bytes_t p);
+  bit clean;
+  clean = 1'b0;
+  for (int flip = 1; (flip < 256) && !clean; flip++) begin
+    p     = flip_byte(IdlePkt, 5, byte_t'(flip));
+    clean = 1'b1;
+    for (int e = 6; e <= 10; e++) begin
+      logic [39:0] header;
+      header = {byte_of(p, e - 5), byte_of(p, e - 4), byte_of(p, e - 3), byte_of(p, e - 2),
+                byte_of(p, e - 1)};
+      if (hec_calc(header) == byte_of(p, e)) begin
+        clean = 1'b0;
+      end
+    end
+  end
+  check(clean, "no HEC corruption leaves every other phase bad");
+endtask
+
+task automatic wait_sent();
+  while (drive_q.size() != 0) begin
+    @(negedge clk);
+  end
+  wait_cycles(64);
+endtask
+
+// Runs of 14 bad headers at the locked phase, each ended by a good one, so
+// the node stays in SYNC at ALPHA 15
+task automatic send_bad_headers(int count);
+  pkt_bytes_t bad;
+  bad_hec_idle(bad);
+  while (count > 0) begin
+    while (drive_q.size() > 256) begin
+      @(negedge clk);
+    end
+    for (int k = 0; (k < 14) && (count > 0); k++) begin
+      send(bad);
+      count--;
+    end
+    send(IdlePkt);
+  end
+  wait_sent();
+endtask
+
+// Reads of this node with a good HEC and a bad CRC-16, which change nothing
+task automatic send_bad_crcs(int count);
+  pkt_bytes_t p;
+  hdr_t       h;
+  for (int i = 0; i < count; i++) begin
+    while (drive_q.size() > 256) begin
+      @(negedge clk);
+    end
+    h = req_hdr(i % 3, PktRead, 16'h0020, 1'b0, next_seq[i % 3]);
+    p = build(h, '0);
+    send(flip_byte(p, 15, 8'h01));
+  end
+  wait_sent();
+endtask
+
+// One response inserted and two dropped: three writes go out with their
+// PENDING answers, then requests to other nodes only keep the insertion
+// buffer occupied after the first FINAL
+task automatic drop_round(int round);
+  hdr_t h;
+  int   dropped;
+  fill_mode       = 0;
+  fill_idle_every = 0;
+  wait_cycles(200);
+  ack_min = 30;
+  ack_max = 30;
+  for (int host = 0; host < 3; host++) begin
+    h = req_hdr(host, PktWrite, 16'(16'h0360 + 4 * round + host), 1'b0, next_seq[host]);
+    next_seq[host]++;
+    send_logged(h, 32'h0360_0000 + 16 * round + host, '0);
+  end
+  fill_mode = 1;
+  wait_cycles(int'(m_insert_limit) + 800);
+  dropped = 0;
+  foreach (exp_insert_valid[i]) begin
+    if (exp_insert_valid[i] && (cycle - exp_insert_time[i] > int'(m_insert_limit) + 64)) begin
+      exp_insert_valid[i] = 1'b0;
+      m_insert_drops++;
+      dropped++;
+    end
+  end
+  check(dropped == 2, $sformatf("round %0d: %0d responses due for a drop, expected 2", round,
+                                dropped));
+  fill_mode = 0;
+  ack_min   = 0;
+  ack_max   = 3;
+  wait_cycles(300);
+endtask
+
+// HEC_ERRORS and CRC_ERRORS reach their maximum by real errors. INSERT_DROPS
+// would need 65,535 instrument accesses, so it is preloaded by a force to
+// PreloadDrops and the last drops are real.
+task automatic test_counters();
+  word_t record;
+  for (int host = 0; host < 3; host++) begin
+    sync_host(host, 7'd0, 7'd0, record);
+  end
+  set_local(16'h8002, 32'h0000_060F);
+
+  send_bad_headers(CounterTop - CountBelow);
+  expect_counter("HEC_ERRORS below its maximum", 16'h8005, m_hec_errors);
+  send_bad_headers(CountBelow);
+  expect_counter("HEC_ERRORS at its maximum", 16'h8005, m_hec_errors);
+  send_bad_headers(40);
+  check(m_hec_errors > CounterTop, $sformatf("%0d bad headers counted by the model",
+                                             m_hec_errors));
+  expect_counter("HEC_ERRORS held", 16'h8005, m_hec_errors);
+
+  send_bad_crcs(CounterTop - CountBelow);
+  expect_counter("CRC_ERRORS below its maximum", 16'h8006, m_crc_errors);
+  send_bad_crcs(CountBelow);
+  expect_counter("CRC_ERRORS at its maximum", 16'h8006, m_crc_errors);
+  send_bad_crcs(40);
+  check(m_crc_errors > CounterTop, $sformatf("%0d bad CRC-16 requests counted by the model",
+                                             m_crc_errors));
+  expect_counter("CRC_ERRORS held", 16'h8006, m_crc_errors);
+
+  set_local(16'h8004, 32'd40);
+  expect_counter("INSERT_DROPS before the preload", 16'h8007, m_insert_drops);
+  force dut.u_regs.insert_drops_q = 16'(PreloadDrops);
+  wait_cycles(2);
+  release dut.u_regs.insert_drops_q;
+  m_insert_drops = PreloadDrops;
+  expect_counter("INSERT_DROPS preloaded", 16'h8007, m_insert_drops);
+  for (int round = 0; round < 3; round++) begin
+    drop_round(round);
+    expect_counter($sformatf("INSERT_DROPS after drop round %0d", round), 16'h8007,
+                   m_insert_drops);
+  end
+  set_local(16'h8004, 32'h400);
+
+  // Reads and an instrument reset leave the counters, a ring-side reset
+  // clears them
+  expect_counter("HEC_ERRORS read again", 16'h8005, m_hec_errors);
+  expect_counter("CRC_ERRORS read again", 16'h8006, m_crc_errors);
+  expect_counter("INSERT_DROPS read again", 16'h8007, m_insert_drops);
+  inst_reset(1'b0);
+  wait_cycles(200);
+  inst_reset(1'b1);
+  wait_cycles(400);
+  expect_counter("HEC_ERRORS after an instrument reset", 16'h8005, m_hec_errors);
+  expect_counter("CRC_ERRORS after an instrument reset", 16'h8006, m_crc_errors);
+  expect_counter("INSERT_DROPS after an instrument reset", 16'h8007, m_insert_drops);
+  ring_reset(20);
+  wait_sync();
+  expect_counter("HEC_ERRORS after a ring-side reset", 16'h8005, 0);
+  expect_counter("CRC_ERRORS after a ring-side reset", 16'h8006, 0);
+  expect_counter("INSERT_DROPS after a ring-side reset", 16'h8007, 0);
+  finish_checks(1'b1);
+endtask
