@@ -215,6 +215,7 @@ module mpsn_wlock_tb #(
   `include "mpsn_wlock_tests.svh"
   `include "mpsn_wlock_tests_loop.svh"
   `include "mpsn_wlock_tests_random.svh"
+  `include "mpsn_wlock_tests_gaps.svh"
 
   // ===========================================================================
   // Test control
@@ -268,6 +269,8 @@ module mpsn_wlock_tb #(
       "wl02":            test_wl02();
       "wl03":            test_wl03();
       "wl04":            test_wl04();
+      "cover_gaps":      test_cover_gaps();
+      "poll_starve":     test_poll_starve();
       default:           fail($sformatf("unknown test %s", name));
     endcase
   endtask
