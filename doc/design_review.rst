@@ -397,3 +397,185 @@ way, by a concrete failing case. They are listed below.
        when no request is held ("Command-List Sequencer").
      - ``seq_1`` to ``seq_3`` (all failed on the earlier design) and
        ``tb_gap_seq_abort``
+
+Wavelength-Lock Controller
+==========================
+
+The plan of the wavelength-lock controller was reviewed in the same way
+before design work, and its findings WL-01 to WL-05 are fixed in the plan
+from which the specification was written. The specification
+(``doc/wlock_interface.rst``) was then reviewed on its own, by working
+concrete cases through its cycle rules and recomputing the loop figures of
+the reset profile on the ring model of its Targets section. Those findings
+are WS-01 to WS-13. WS-14 was found by a top-level test. Section names in
+the Fix column are those of the wavelength-lock controller specification.
+
+The findings of the plan review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WL-01
+     - A signed 32-bit Q16.16 integrator ends at code 32,767. A peak found
+       at code 40,000 wraps or saturates the preset, and no ring resonating
+       in the upper half of the heater range can lock.
+     - high
+     - The integrator is signed 34 bits in Q18.16, and the window bounds and
+       the proportional sum are formed at the same width ("Servo").
+     - ``wlock_wl01_range`` (resonance 128 codes from each end and at
+       32,768)
+   * - WL-02
+     - With 32 channels, ``SLOT_CYCLES`` 16 and ``ADC_TIMEOUT`` 508, a
+       response at cycle 506 and the channel's skipped slot at 512 both
+       entered the engine, and the second write-back erased the first.
+     - high
+     - A channel is served only when its previous operation has written
+       back and its latest code was accepted. A skipped slot makes no event,
+       and the timeout is limited below a frame ("Scheduling").
+     - ``wlock_wl02_timeout_edge``, the ``wlock_sched`` proof
+   * - WL-03
+     - The DAC holds ready low for ``MISS_LIMIT`` + 1 frames, every slot is
+       skipped and counted as a missing sample, and all locked channels
+       enter FAULT with reason ADC.
+     - high
+     - Only timeouts and flagged responses count toward ``MISS_LIMIT``.
+       Skipped slots pause the loop and set a status bit ("Scheduling",
+       "Dither and Demodulation").
+     - ``wlock_wl03_dac_stall``
+   * - WL-04
+     - With a DAC queue full behind a stalled DAC, ``hold_i`` rises and the
+       bare-bias codes have no room, so heaters stay dithered through the
+       hold or the engine stalls.
+     - high
+     - A code table with the latest code and a pending bit a channel,
+       drained round-robin, replaces the queue ("Code Table").
+     - ``wlock_wl04_hold_stall``
+   * - WL-05
+     - One ``SLEW`` served the servo and MOVE. A neighbour's park move at 8
+       codes a frame moves a locked channel through the crosstalk faster
+       than it may follow.
+     - medium
+     - MOVE has its own ``MOVE_STEP``, with the limits of "Servo Profiles"
+       on ``MOVE_STEP`` and ``SWEEP_STEP``.
+     - ``wlock_wl05_neighbours``, ``wlock_wl05_neighbours_long``
+
+The findings of the specification review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WS-01
+     - With KP 2048 and KI 16384 the loop gain per update is 1.42 plus
+       twice 0.18, a margin of 13 %. After a hold release all neighbours
+       restart in step, the crosstalk and the neighbours' dither raise the
+       common-mode gain by about 20 %, and 8 to 32 channels oscillate with
+       |e| about 210 and never lock.
+     - high
+     - Reset profile KP 0 and KI 12800, a gain of 1.11 with margin for the
+       common mode ("Servo Profiles").
+     - ``wlock_hold_target``, ``wlock_acquire``
+   * - WS-02
+     - A tick that carries both a change of ``hold_i`` and a grant enters
+       HOLD and drops the grant, and the token stays taken with no holder.
+     - high
+     - A grant is given only on a tick with ``hold_i`` unchanged, and an
+       unused grant releases the token ("Sweep Token").
+     - ``wlock_hold_pin`` and ``wlock_random_*`` under the scoreboard
+   * - WS-03
+     - ENABLE or RESTART with ``hold_i`` taken high puts a held channel in
+       QUEUED, and it sweeps while held.
+     - medium
+     - The hold rule is applied at the end of every operation ("Hold").
+     - ``wlock_engine_random_*``, ``wlock_hold_pin``
+   * - WS-04
+     - With the tracking lag of the reset loop, a channel beside a sweeping
+       or moving neighbour sees |e| of 51 to 64, above ``LOCK_THRESH`` 48,
+       and cannot lock during the neighbour's sweep.
+     - medium
+     - ``LOCK_THRESH`` 88, and the Acquisition target is stated per channel
+       ("Targets").
+     - ``wlock_acquire``
+   * - WS-05
+     - A sweep over the whole code range moves each neighbour's resonance by
+       3,275 codes, and a locked neighbour near a window edge re-acquires.
+     - medium
+     - A limit for software on the sweep range against the neighbours'
+       window margins ("Servo Profiles").
+     - no test, a limit for software, and the closed-loop tests use sweep
+       ranges around each resonance
+   * - WS-06
+     - Rail by equality with the window edge counts a resonance 0.3 codes
+       inside the window as rail, and it faults after four re-acquisitions.
+     - medium
+     - Rail tests the code asked for before the anti-windup clamp, outside
+       the window ("Servo"). The Range target is stated 128 codes from each
+       end.
+     - ``wlock_faults`` (rail), ``wlock_wl01_range``
+   * - WS-07
+     - The event FIFO depth was not given. Sixteen held ADC answers behind a
+       channel in flight overfill a short FIFO and drop an event.
+     - medium
+     - One entry a channel, which cannot overflow ("Events").
+     - the ``wlock_sched`` proof (``p_fifo_bound``)
+   * - WS-08
+     - The two-bit request count returns after four requests, so a response
+       five frames late, or one from before a reset, can match a new
+       request.
+     - medium
+     - A port rule: the ADC answers within three frames or never, and drops
+       its requests when the block is reset ("ADC Requests").
+     - no test, a rule of the port
+   * - WS-09
+     - After a reset the block took every heater as code 0, so a first code
+       of 0 was never written.
+     - medium
+     - The first output code of a channel after reset is always written
+       ("Output Code").
+     - ``wlock_reset_mid``, ``wlock_regs``
+   * - WS-10
+     - A failed sweep or FAULT leaves the heater at the sweep end.
+     - low
+     - None. FAULT keeps the bias so that software can read where the
+       channel stopped, and DISABLE parks it.
+     - not applicable
+   * - WS-11
+     - ``ERR_SHIFT`` in the same register as K and N was not latched, so a
+       write in mid-update scaled one update's error by the new shift.
+     - low
+     - ``ERR_SHIFT`` is latched at the update start ("Dither and
+       Demodulation").
+     - ``wlock_engine_random_*``, ``wlock_mid_update``
+   * - WS-12
+     - For a detuning of 330 to 677 codes |e| stays below ``UNLOCK_THRESH``
+       and the power above the loss limit, so a channel stays LOCKED while
+       far off.
+     - low
+     - None. The unlock and loss rules are those of the plan. The case is
+       listed in the known issues of the verification document.
+     - not applicable
+   * - WS-13
+     - The 24-cycle window bound holds only with at most one ADC response in
+       any ``SLOT_CYCLES`` cycles.
+     - low
+     - The condition is stated with the target ("Access", "Targets").
+     - ``wlock_apb_waits``
+   * - WS-14
+     - Window reads of one channel at a steady pace fell on its slot start
+       every frame, and the channel made no request for 2.3 million cycles.
+     - high
+     - A channel is tried in every cycle of its slot, and a skip is counted
+       only in its last cycle ("Frame").
+     - ``wlock_poll_starve`` (60 frames of back-to-back reads, 60 requests,
+       no skip), the ``wlock_sched`` proof

@@ -1,0 +1,240 @@
+====================================================
+Marengo-PSN Wavelength-Lock Controller Verification
+====================================================
+
+.. sectnum::
+
+Testbench
+=========
+
+The top-level testbench ``mpsn_wlock_tb`` (``dv/wlock/tb``) places
+``mpsn_wlock`` between behavioral models of the outside devices and checks
+it two ways: against the transaction-level reference model, and against the
+physics of the ring model for the closed-loop targets. Three further tops
+build the block at 5 channels (``mpsn_wlock_tb_small``), at 64 channels with
+a 16-bit ADC (``mpsn_wlock_tb_wide``) and at one channel with a 10-bit ADC
+(``mpsn_wlock_tb_single``). A test is selected by ``+TEST``. Every DUT starts
+from a random two-state value drawn from the test seed, and a cycle watchdog
+ends a hung test with an error.
+
+The models are listed below.
+
+=====  ===========================================================================
+Model  Behaviour
+=====  ===========================================================================
+Ring   Lorentzian drop-port response (through port as its complement), FWHM and
+       peak per channel, first-order heater with its thermal time constant, 5 %
+       thermal crosstalk from each neighbour, ambient drift as ramp, step and
+       sine, laser off and on
+ADC    gain, offset, Gaussian noise, quantization to ``AdcW`` bits, saturation,
+       latency, several requests in flight, answers out of order, lost, late,
+       duplicate and flagged responses, request-port backpressure
+DAC    applies each code to its heater, random backpressure and long stalls
+=====  ===========================================================================
+
+Reference Model and Scoreboard
+==============================
+
+The reference model (``dv/wlock/model``) was written from the specification
+alone. It holds the context of every channel and a cycle model of the
+registers, the slot timer, the request table with its timeouts, the event
+FIFO, the engine's eight-cycle occupancy, the code table and the status
+unit, stepped once a clock from the inputs the block sees. The passive
+scoreboard ``mpsn_wlock_sb`` is bound to every port of the block in every
+top-level test and compares each ADC request, each DAC write, each APB
+answer (``pready_o``, ``pslverr_o`` and ``prdata_o``), ``locked_o`` and
+``irq_o`` with the model in every cycle. It follows resets in mid-traffic.
+
+Two kinds of read are compared with a tolerance, because the specification
+does not fix the cycle in which an event reaches them: the seven scheduler
+counters, which may hold any count between those certainly and possibly in
+at the access, and the ``STATUS`` skip bits, which are compared only when the
+access cycle and the cycle before agree. Every other read is exact.
+
+The engine has a unit testbench of its own (``dv/unit/wlock_engine``). It
+drives events and window operations into ``mpsn_wlock_engine`` and predicts
+each write-back (code write, events, ``locked``, class, token release and
+read data) from the per-channel part of the same model. It runs at 1, 32 and
+64 channels.
+
+Tests
+=====
+
+The tests run in ``make test`` (class ci) or ``make test-long`` (class long)
+and are registered in ``dv/tests.list``. They are grouped below.
+
+========================================  ==================================================================
+Tests                                     Check
+========================================  ==================================================================
+``wlock_regs``, ``_small``, ``_wide``,    every register's reset value, access and PSLVERR case at each
+``_single``                               size, against the register map
+``wlock_enable_lock``,                    the modes and transitions: sweep, lock, unlock and relock,
+``wlock_unlock_relock``,                  re-acquisition on loss of power, FAULT with each reason and
+``wlock_loss_reacq``, ``wlock_faults``,   RESTART, DISABLE through the park code, MANUAL, HOLD by command
+``wlock_disable_park``, ``wlock_manual``,  and by ``hold_i`` in each mode, the through-port polarity
+``wlock_hold_pin``, ``wlock_hold_cmd``,
+``wlock_through_port``
+``wlock_adc_errors``, ``wlock_dac_stall``  unmatched, late, duplicate and flagged responses, timeouts, a DAC
+                                          stall of any length
+``wlock_mid_update``, ``wlock_meet``      profile and configuration writes in mid-update, commands meeting
+                                          sample events on one channel
+``wlock_reset_mid``, ``_small``           a reset in mid-traffic, then an access in the first cycle after it
+``wlock_random_1`` to ``_3``,             random configuration, commands, ``hold_i`` and converter faults
+``wlock_random_wide``,                    on fixed seeds, every output checked by the scoreboard
+``wlock_random_single``
+``wlock_acquire``, ``wlock_accuracy``,    the closed-loop targets of the specification, each printing its
+``wlock_tracking``, ``wlock_step``,       figure on a ``SUMMARY`` line
+``wlock_hold_target``,
+``wlock_wl01_range``,
+``wlock_wl05_neighbours``,
+``wlock_throughput``, ``wlock_apb_waits``
+``wlock_wl02_timeout_edge``,              the review findings WL-02 to WL-04
+``wlock_wl03_dac_stall``,
+``wlock_wl04_hold_stall``
+``wlock_cover_gaps``,                     the code table behind a stalled DAC, an event set and cleared in
+``wlock_poll_starve``                     one cycle, a window emptied while LOCKED, and a channel polled back
+                                          to back that still samples every frame (WS-14)
+``wlock_engine_*``                        the engine unit test, directed and random on three seeds
+``wlock_*_props_*``                       the formal properties as concurrent assertions
+``wlock_acquire_long``,                   long runs: 32 channels with sweeps of 2,048 codes, the WL-05 case
+``wlock_wl05_neighbours_long``,           with a park move from 20,000 to 0 and a full re-sweep, and 30,000
+``wlock_random_long``,                    random operations; the acquisition of 5 channels over the reset
+``wlock_acquire_reset_small``             sweep range is a known issue
+========================================  ==================================================================
+
+Targets
+=======
+
+The targets of the specification were measured by the closed-loop tests,
+each with the ring model of the specification's Targets section. The
+figures are given below with the make target that measured them.
+
+===================  ==========================================  ==========================================  ===========================================
+Item                 Target                                      Measured                                    Make target
+===================  ==========================================  ==========================================  ===========================================
+Acquisition          each of 32 channels LOCKED within 32        worst 4.4 updates with sweeps of 256        ``make test TESTS=wlock_acquire``
+                     updates of the end of its own sweep         codes, 8.1 with sweeps of 2,048 codes       ``make test-long TESTS=wlock_acquire_long``
+Accuracy             mean detuning within FWHM/32 (16 codes),    mean 0.61 codes, worst update 4.0 codes     ``make test TESTS=wlock_accuracy``
+                     every update within FWHM/8 (64 codes)
+Tracking             no unlock at FWHM/64 (8 codes) per update   no unlock in 30 updates, worst 12.1 codes   ``make test TESTS=wlock_tracking``
+Step                 FWHM/4 step back within FWHM/32 in 40       3.6 updates, neighbours stayed LOCKED       ``make test TESTS=wlock_step``
+                     updates, neighbours LOCKED
+Hold                 no bias change while held, relock without   no change, relocked in 5.0 updates after    ``make test TESTS=wlock_hold_target``
+                     a sweep after a move below FWHM/8           a 48-code move
+Range                lock and accuracy 128 codes from each end   worst 1.6 codes at 128 and 65,407, 1.0      ``make test TESTS=wlock_wl01_range``
+                     and at 32,768                               at 32,768 and 40,000
+Neighbours           both neighbours LOCKED through a disable    both LOCKED, worst detuning 21.5 codes      ``make test TESTS=wlock_wl05_neighbours``
+                     and re-sweep                                (22.6 in the long run)
+Engine throughput    every slot served at ``SLOT_CYCLES`` 16,    1,280 of 1,280 slots, skip counters 0       ``make test TESTS=wlock_throughput``
+                     32 channels
+APB                  globals without wait states, window         globals 0, window worst 19 wait states      ``make test TESTS=wlock_apb_waits``
+                     within 24 cycles under full sample load     over 345 accesses
+===================  ==========================================  ==========================================  ===========================================
+
+Formal Proofs
+=============
+
+Four units have proofs, run by ``make formal`` and described with their
+sizes and times in ``dv/formal/README.rst``: every ADC request ends exactly
+once (scheduler), one operation per channel in flight (engine), every
+window access answered exactly once (register block), and equal kept-sample
+counts in the two halves of an update (demodulator). All are unbounded and
+pass, and each property also runs as a concurrent assertion in simulation.
+
+Coverage
+========
+
+Line and branch coverage of the block's RTL and its counted cover points
+are measured by ``make coverage`` with the rest of the project. The figures
+below come from ``make coverage`` run on the block's CI tests alone, before
+six 32-channel tests were left out of the coverage run for time. Those six
+are listed with their reasons in ``dv/coverage/left_out.txt`` and still run in
+``make test``.
+
+================================  =================  =================
+File                              Lines              Branches
+================================  =================  =================
+``mpsn_wlock_regs.sv``            205 / 209 (98.1 %)  56 / 58 (96.6 %)
+``mpsn_wlock_status.sv``          11 / 11 (100 %)     8 / 8 (100 %)
+``mpsn_wlock_sched.sv``           100 / 100 (100 %)   51 / 52 (98.1 %)
+``mpsn_wlock_dac.sv``             27 / 27 (100 %)     12 / 12 (100 %)
+``mpsn_wlock_engine.sv``          146 / 146 (100 %)   48 / 48 (100 %)
+``mpsn_wlock_demod.sv``           13 / 13 (100 %)     22 / 24 (91.7 %)
+``mpsn_wlock_servo.sv``           33 / 33 (100 %)     14 / 14 (100 %)
+``mpsn_wlock_mode.sv``            137 / 144 (95.1 %)  83 / 86 (96.5 %)
+Total                             676 / 687 (98.4 %)  304 / 312 (97.4 %)
+================================  =================  =================
+
+The cover points are concurrent cover properties in four bind files,
+``dv/coverage/mpsn_cover_wlock_*.sv``: every mode transition and command
+effect, each fault reason, hold entered from each holdable mode and
+released, each converter error case (unmatched, late, duplicate and flagged
+responses, timeouts, discards, responses in reset), each skip reason, the
+sweep token, a configuration or profile write in mid-update, a window
+operation waiting behind events, a window access waiting, and each PSLVERR
+case. Of 135 points, 130 were hit in that run. The five others are listed
+below. Four of them are reached by ``wlock_cover_gaps``, which was written
+after that run and passes under the scoreboard in both simulators, and one
+is waived.
+
+==================================  ====================================================================
+Point                               State
+==================================  ====================================================================
+``c_wlock_grant_refused``           waived, because a grant cannot find its channel out of QUEUED in the
+                                    block (``cover_waivers.txt``); the scheduler's property test
+                                    reaches it
+``c_wlock_code_replaces_pending``   ``wlock_cover_gaps``: HOLD, RELEASE, HOLD on a channel whose code
+                                    waits behind a stalled DAC, and only the last code reaches the DAC
+``c_wlock_code_behind_offered``     ``wlock_cover_gaps``: HOLD on the channel whose code is offered on
+                                    the stalled port, and the offered code goes first
+``c_wlock_event_set_and_clear``     ``wlock_cover_gaps``: a clearing write in the write-back cycle of a
+                                    FAULT leaves the bit set, one a cycle later clears it
+``c_wlock_window_empty_next_update``  ``wlock_cover_gaps``: a WINDOW write that empties the window of a
+                                    LOCKED channel gives FAULT with reason RAIL at its update end
+==================================  ====================================================================
+
+Mutants
+=======
+
+The block's 15 rows of the mutant table (M38 to M52, 8 on control lines
+and 7 on data lines) were drawn and committed before any of them ran. All
+15 are killed by ``make mutants``, 8 by the engine's directed unit test and
+7 by the register and scheduler property tests and ``wlock_regs``, as
+listed in
+``dv/mutants/README.rst``.
+
+Known Issues
+============
+
+Every known weakness of the block's verification is listed below with its
+reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Acquisition over the reset sweep range
+     - ``wlock_acquire_reset_small`` (class known-long) fails the
+       Acquisition target as stated. With the reset sweep range of the
+       whole code range, the move from the end of the sweep back to the
+       peak takes about 190 updates at the reset ``MOVE_STEP``, and the
+       target counts from the end of the sweep. The channel locks 4.0
+       updates after it enters LOCKING.
+   * - Unlock and loss rules
+     - A channel detuned by about 330 to 677 codes keeps |e| below the reset
+       ``UNLOCK_THRESH`` and its power above the loss limit, so it stays
+       LOCKED (review finding WS-12). The rules are those of the plan.
+   * - Counter and status reads
+     - The scoreboard accepts a range for the seven scheduler counters and
+       checks the ``STATUS`` skip bits only when steady, because the
+       specification does not fix the cycle an event reaches them.
+   * - Round-robin start of the code table
+     - A planted change of the channel at which the code table starts its
+       search was not caught by any test, because the order of codes of
+       different channels on the DAC port changes no outcome the tests
+       check.
+   * - Full-range sweeps of all channels
+     - Sweeps over the whole code range on all 32 channels need about 230
+       million cycles and were not run.

@@ -1,7 +1,8 @@
 # Marengo-PSN
 
 Marengo-PSN is a packetized instrument-access network for the electronic die
-of a silicon-photonics engine. The controller `mpsn_ctrl` takes read, write,
+of a silicon-photonics engine, with a companion block that locks microring
+resonances to their laser lines. The controller `mpsn_ctrl` takes read, write,
 read-modify-write, poll and broadcast requests from an APB4 slave, an IEEE
 1149.1 TAP and a command-list sequencer, and drives four byte-wide rings of
 up to 64 ring nodes `mpsn_node` each. Every node reaches heater DACs, bias
@@ -22,6 +23,29 @@ own instrument clock.
                                          |  per-host records and queue entries
                                          v
                             instrument bridge (toggle crossing, bridge timeout, abort) --> instrument register port
+```
+
+The wavelength-lock controller `mpsn_wlock` is a block of its own. It keeps
+each microring of up to 64 channels on its laser line by dithering the
+heater code, demodulating the monitor photodiode samples and moving the
+heater bias through a fixed-point proportional-integral servo. It has an
+APB4 slave for the management core, a request and response port toward a
+shared monitor ADC and a write port toward the heater DACs.
+
+```
+            +---------------------------------- mpsn_wlock ----------------------------------+
+ APB4 ----->| registers, 4 servo profiles, counters ---- window operations ---+              |
+            |                                                                |              |
+ ADC req <--| scheduler: slot frame, tags, timeouts, ---- events, ticks ---> engine          |
+ ADC rsp -->|            sweep token, event FIFO           (one a cycle)    S0 RAM read      |
+            |                                                                S2 demodulator  |
+ hold_i --->| synchronizer ----------------------------------------------->  S3-S6 servo    |
+            |                                                                S7 mode stage   |
+ DAC <------| code table: latest code a channel, round-robin <--- codes ---- S8 write-back   |
+            |                                                                |   context RAM |
+ locked_o <-| status: sticky events, pending vector, irq <------ events -----+              |
+ irq_o <----|                                                                               |
+            +-------------------------------------------------------------------------------+
 ```
 
 ## Features
@@ -49,16 +73,40 @@ own instrument clock.
   ticket.
 - Build parameters that leave out the TAP, the sequencer or broadcast.
 
+The wavelength-lock controller has these features:
+
+- A fixed time-division frame of one slot a channel, 16 to 65,535 cycles
+  long, with tagged ADC requests, response matching, a timeout that ends
+  every request exactly once, and skips counted by reason.
+- Square dither with blanked and kept samples, missing samples that lengthen
+  their phase so both halves of an update always hold K·N samples, and a
+  Q18.16 integrator with window clamp, Kp and Ki in pipeline stages of their
+  own, slew limit and separate move rate.
+- Channel modes OFF, QUEUED, MOVE, SWEEP, LOCKING, LOCKED, HOLD, MANUAL and
+  FAULT, one sweeping channel at a time, re-acquisition on loss of power or
+  at the rail, and `hold_i` that freezes every channel within one frame.
+- A code table that never overflows, so a stalled DAC only pauses the loops.
+- One engine operation a cycle over a context RAM on register-file macros,
+  window accesses within 24 cycles and global registers without wait
+  states, sticky events with a masked level interrupt, and 1 to 64 channels.
+
 The packet format, ports, register map and ordering rules are specified in
 `doc/interface.rst`; `doc/architecture.rst` describes the design as built,
-`doc/design_review.rst` the review findings and what covers each, and
-`doc/verification.rst` the testbenches, targets and known issues. The C
-register header is `sw/mpsn_regs.h`.
+`doc/design_review.rst` the review findings of both blocks and what covers
+each, and `doc/verification.rst` the testbenches, targets and known issues.
+The C register header is `sw/mpsn_regs.h`. The wavelength-lock controller
+has its own specification (`doc/wlock_interface.rst`), architecture note
+(`doc/wlock_architecture.rst`), verification document
+(`doc/wlock_verification.rst`) and register header (`sw/mpsn_wlock_regs.h`).
 
 ## Release
 
-This is release 1.0. The `ID` register reads 0x4D50_0100, block 0x4D50 with
-major release 1 and minor release 0, and `tb_release_id` checks it.
+This is release 1.0 of the instrument network. The `ID` register reads
+0x4D50_0100, block 0x4D50 with major release 1 and minor release 0, and
+`tb_release_id` checks it. The wavelength-lock controller's `ID` register
+reads 0x574C_0100, block 0x574C, release 1.0, checked by `wlock_regs`. Its
+layout sign-off is listed in `syn/README.rst` and its open items in
+`doc/wlock_verification.rst`.
 
 ## Building and testing
 
@@ -87,8 +135,8 @@ make target named beside it. Targets are those of the requirements.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Acknowledged 32-bit writes per ring, four 64-node rings loaded through APB | 20 M/s per ring | 21.1 to 21.5 M/s per ring, 85.0 M/s together | `make test-long TESTS=tb_throughput` |
-| Transactions at one corrupted byte in 10,000 on every ring | each ends once, within its budget plus two round trips | passed on three seeds, every APB completion checked, worst 4,241 cycles | `make test TESTS="tb_errors tb_errors_2 tb_errors_3"` |
-| The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 252 to 302 pairs a run | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
+| Transactions at one corrupted byte in 10,000 on every ring | each ends once, within its budget plus two round trips | passed on three seeds, every completion checked, worst 4,364 cycles | `make test TESTS="tb_errors tb_errors_2 tb_errors_3"` |
+| The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
 | Unit and top-level tests | all pass | 143 passed, 0 failed | `make test` |
@@ -99,6 +147,31 @@ make target named beside it. Targets are those of the requirements.
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
 | Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +179.9 ps worst setup slack over four runs | `make synth` |
 | Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,119 cycles checked | `make gl-ctrl` |
+
+The wavelength-lock controller's figures were measured on the same RTL,
+each by the make target named beside it. Targets are those of its
+specification, and the closed-loop figures are taken on the testbench's ring
+model with the reset profile.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| Acquisition, 32 channels | each LOCKED within 32 updates of the end of its own sweep | worst 4.4 updates (sweeps of 256 codes), 8.1 (sweeps of 2,048 codes) | `make test TESTS=wlock_acquire`, `make test-long TESTS=wlock_acquire_long` |
+| Accuracy while LOCKED | mean within FWHM/32 (16 codes), every update within FWHM/8 (64) | mean 0.61 codes, worst 4.0 | `make test TESTS=wlock_accuracy` |
+| Tracking, drift of FWHM/64 per update | no unlock | no unlock, worst 12.1 codes | `make test TESTS=wlock_tracking` |
+| Step of FWHM/4 | within FWHM/32 in 40 updates, neighbours LOCKED | 3.6 updates, neighbours LOCKED | `make test TESTS=wlock_step` |
+| Hold | no bias change, relock without a sweep | no change, relocked in 5.0 updates | `make test TESTS=wlock_hold_target` |
+| Range, 128 codes from each end and at 32,768 | lock and accuracy target | worst 1.6 codes | `make test TESTS=wlock_wl01_range` |
+| Neighbours through a disable and re-sweep | both LOCKED | both LOCKED, worst 21.5 codes | `make test TESTS=wlock_wl05_neighbours` |
+| Engine throughput, `SLOT_CYCLES` 16, 32 channels | every slot served | 1,280 of 1,280 | `make test TESTS=wlock_throughput` |
+| APB wait states | 0 for globals, window within 24 cycles | 0, window worst 19 | `make test TESTS=wlock_apb_waits` |
+| Line and branch coverage | 90 % | 98.4 % of lines, 97.4 % of branches (block's CI tests) | `make coverage` |
+| Formal proofs | all proved | 4 unbounded proofs (6 tasks) and 4 cover tasks pass | `make formal` |
+| Mutants | all killed, at most two waived | 15 of 15 killed | `make mutants` |
+| Full-size synthesis, slow corner | 2222 ps | +18.1 ps worst setup slack over three runs | `make synth-mpsn_wlock` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +178.9/+321.7 ps, hold +64.2/+11.6 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
+
+The acquisition over the reset sweep range, which is the whole code range,
+misses its target as stated (`wlock_acquire_reset_small`, a known issue).
 
 Layout, equivalence and gate-level results of the node and of the
 controller's units are in `syn/README.rst` (`make pnr`). Every unit routes
