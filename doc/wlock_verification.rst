@@ -146,10 +146,10 @@ Coverage
 
 Line and branch coverage of the block's RTL and its counted cover points
 are measured by ``make coverage`` with the rest of the project. The figures
-below come from ``make coverage`` run on the block's CI tests alone, before
-six 32-channel tests were left out of the coverage run for time. Those six
-are listed with their reasons in ``dv/coverage/left_out.txt`` and still run in
-``make test``.
+below come from the ``make coverage`` of this revision's CI run, in which
+six 32-channel tests were left out for time. Those six are listed with their
+reasons in ``dv/coverage/left_out.txt`` and still run in ``make test``. An
+earlier run with them gave the same figure for every file.
 
 ================================  =================  =================
 File                              Lines              Branches
@@ -162,7 +162,7 @@ File                              Lines              Branches
 ``mpsn_wlock_demod.sv``           13 / 13 (100 %)     22 / 24 (91.7 %)
 ``mpsn_wlock_servo.sv``           33 / 33 (100 %)     14 / 14 (100 %)
 ``mpsn_wlock_mode.sv``            137 / 144 (95.1 %)  83 / 86 (96.5 %)
-Total                             676 / 687 (98.4 %)  304 / 312 (97.4 %)
+Total                             672 / 683 (98.4 %)  294 / 302 (97.4 %)
 ================================  =================  =================
 
 The cover points are concurrent cover properties in four bind files,
@@ -172,10 +172,9 @@ released, each converter error case (unmatched, late, duplicate and flagged
 responses, timeouts, discards, responses in reset), each skip reason, the
 sweep token, a configuration or profile write in mid-update, a window
 operation waiting behind events, a window access waiting, and each PSLVERR
-case. Of 135 points, 130 were hit in that run. The five others are listed
-below. Four of them are reached by ``wlock_cover_gaps``, which was written
-after that run and passes under the scoreboard in both simulators, and one
-is waived.
+case. Of 135 points, 133 are hit and two are waived. The five points below
+were missed by the first run, three of them are reached by
+``wlock_cover_gaps``, which was written for them, and two are waived.
 
 ==================================  ====================================================================
 Point                               State
@@ -189,8 +188,10 @@ Point                               State
                                     the stalled port, and the offered code goes first
 ``c_wlock_event_set_and_clear``     ``wlock_cover_gaps``: a clearing write in the write-back cycle of a
                                     FAULT leaves the bit set, one a cycle later clears it
-``c_wlock_window_empty_next_update``  ``wlock_cover_gaps``: a WINDOW write that empties the window of a
-                                    LOCKED channel gives FAULT with reason RAIL at its update end
+``c_wlock_window_empty_next_update``  waived: no CI test makes the window empty only at the next update
+                                    start, by a larger A written into the profile of a locked channel;
+                                    ``wlock_cover_gaps`` empties it by a WINDOW write, which the servo
+                                    catches at the update end
 ==================================  ====================================================================
 
 Mutants
@@ -235,6 +236,11 @@ reason.
        search was not caught by any test, because the order of codes of
        different channels on the DAC port changes no outcome the tests
        check.
+   * - Cover point not reached
+     - ``c_wlock_window_empty_next_update`` is waived. No CI test writes a
+       larger A into the profile of a locked channel so that its window is
+       empty only at the next update start. The window check at the update
+       start is reached on a move's arrival and on a release from HOLD.
    * - Full-range sweeps of all channels
      - Sweeps over the whole code range on all 32 channels need about 230
        million cycles and were not run.

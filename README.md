@@ -118,8 +118,8 @@ make -j2 --output-sync=target coverage lint test elab mutants formal
 
 The command runs line and branch coverage with the test plan's cover points
 beside lint on every build, the unit and top-level tests, the elaboration
-check, the mutants and the formal proofs, two targets at a time. It took 27
-minutes on 8 cores and needs about 16 GB of memory. Other targets: `make model`
+check, the mutants and the formal proofs of both blocks, two targets at a
+time. It took 41 minutes on 8 cores and needs about 16 GB of memory. Other targets: `make model`
 (protocol models), `make test-long` (long tests, throughput), `make synth`
 (full-size synthesis), `make gl-ctrl` (top-level test on the synthesized
 controller) and `make pnr` (layout, equivalence and gate-level tests of the
@@ -139,9 +139,9 @@ make target named beside it. Targets are those of the requirements.
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
-| Unit and top-level tests | all pass | 143 passed, 0 failed | `make test` |
-| Line and branch coverage of the RTL | 90 % | 98.6 % of lines, 97.2 % of branches, every exclusion with a reason | `make coverage` |
-| Cover points of the test plan | every point hit or waived with a reason | 84 of 86 hit, 2 waived | `make coverage` |
+| Unit and top-level tests of both blocks | all pass | 201 passed, 0 failed | `make test` |
+| Line and branch coverage of the RTL | 90 % | 98.5 % of lines, 97.3 % of branches of both blocks, every exclusion with a reason | `make coverage` |
+| Cover points of the test plan | every point hit or waived with a reason | all 86 hit | `make coverage` |
 | Formal proofs | all proved | 6 unbounded proofs and 6 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
@@ -165,6 +165,7 @@ model with the reset profile.
 | Engine throughput, `SLOT_CYCLES` 16, 32 channels | every slot served | 1,280 of 1,280 | `make test TESTS=wlock_throughput` |
 | APB wait states | 0 for globals, window within 24 cycles | 0, window worst 19 | `make test TESTS=wlock_apb_waits` |
 | Line and branch coverage | 90 % | 98.4 % of lines, 97.4 % of branches (block's CI tests) | `make coverage` |
+| Cover points | every point hit or waived with a reason | 133 of 135 hit, 2 waived with their reasons | `make coverage` |
 | Formal proofs | all proved | 4 unbounded proofs (6 tasks) and 4 cover tasks pass | `make formal` |
 | Mutants | all killed, at most two waived | 15 of 15 killed | `make mutants` |
 | Full-size synthesis, slow corner | 2222 ps | +18.1 ps worst setup slack over three runs | `make synth-mpsn_wlock` |
