@@ -101,12 +101,12 @@ has its own specification (`doc/wlock_interface.rst`), architecture note
 
 ## Release
 
-This is release 1.0 of the instrument network. The `ID` register reads
-0x4D50_0100, block 0x4D50 with major release 1 and minor release 0, and
-`tb_release_id` checks it. The wavelength-lock controller's `ID` register
-reads 0x574C_0100, block 0x574C, release 1.0, checked by `wlock_regs`. Its
-layout sign-off is listed in `syn/README.rst` and its open items in
-`doc/wlock_verification.rst`.
+This is release 1.1, the instrument network with the wavelength-lock
+controller beside it. The network's `ID` register reads 0x4D50_0101, block
+0x4D50 with major release 1 and minor release 1, and `tb_release_id` checks
+it. The wavelength-lock controller's `ID` register reads 0x574C_0101, block
+0x574C, release 1.1, checked by `wlock_regs`. Its layout sign-off is listed
+in `syn/README.rst` and its open items in `doc/wlock_verification.rst`.
 
 ## Building and testing
 
