@@ -71,11 +71,12 @@ Tests                                     Check
 ``wlock_enable_lock``,                    the modes and transitions: sweep, lock, unlock and relock,
 ``wlock_unlock_relock``,                  re-acquisition on loss of power, FAULT with each reason and
 ``wlock_loss_reacq``, ``wlock_faults``,   RESTART, DISABLE through the park code, MANUAL, HOLD by command
-``wlock_disable_park``, ``wlock_manual``,  and by ``hold_i`` in each mode, the through-port polarity
-``wlock_hold_pin``, ``wlock_hold_cmd``,
+``wlock_disable_park``,                   and by ``hold_i`` in each mode, the through-port polarity
+``wlock_manual``, ``wlock_hold_pin``,
+``wlock_hold_cmd``,
 ``wlock_through_port``
-``wlock_adc_errors``, ``wlock_dac_stall``  unmatched, late, duplicate and flagged responses, timeouts, a DAC
-                                          stall of any length
+``wlock_adc_errors``,                     unmatched, late, duplicate and flagged responses, timeouts, a DAC
+``wlock_dac_stall``                       stall of any length
 ``wlock_mid_update``, ``wlock_meet``      profile and configuration writes in mid-update, commands meeting
                                           sample events on one channel
 ``wlock_reset_mid``, ``_small``           a reset in mid-traffic, then an access in the first cycle after it
@@ -87,13 +88,23 @@ Tests                                     Check
 ``wlock_hold_target``,
 ``wlock_wl01_range``,
 ``wlock_wl05_neighbours``,
-``wlock_throughput``, ``wlock_apb_waits``
+``wlock_throughput``,
+``wlock_apb_waits``
 ``wlock_wl02_timeout_edge``,              the review findings WL-02 to WL-04
 ``wlock_wl03_dac_stall``,
 ``wlock_wl04_hold_stall``
 ``wlock_cover_gaps``,                     the code table behind a stalled DAC, an event set and cleared in
 ``wlock_poll_starve``                     one cycle, a window emptied while LOCKED, and a channel polled back
                                           to back that still samples every frame (WS-14)
+``wlock_window_next_update``              a larger A in the profile of a LOCKED channel, which empties its
+                                          window only at the next update start (FAULT RAIL after the servo
+                                          of that update end), the same fault at the arrival after a RESTART,
+                                          and a relock after RESTART once A is restored
+``wlock_dac_round_robin``                 five stalls of the DAC port with codes of other channels waiting,
+                                          in four of them also a newer code of the offered channel, and the
+                                          port order checked against the round-robin rule of the code table;
+                                          a start at the offered channel or at channel 0, each planted in a
+                                          copy of the RTL, fails it
 ``wlock_engine_*``                        the engine unit test, directed and random on three seeds
 ``wlock_*_props_*``                       the formal properties as concurrent assertions
 ``wlock_acquire_long``,                   long runs: 32 channels with sweeps of 2,048 codes, the WL-05 case
@@ -151,19 +162,19 @@ six 32-channel tests were left out for time. Those six are listed with their
 reasons in ``dv/coverage/left_out.txt`` and still run in ``make test``. An
 earlier run with them gave the same figure for every file.
 
-================================  =================  =================
-File                              Lines              Branches
-================================  =================  =================
-``mpsn_wlock_regs.sv``            205 / 209 (98.1 %)  56 / 58 (96.6 %)
-``mpsn_wlock_status.sv``          11 / 11 (100 %)     8 / 8 (100 %)
-``mpsn_wlock_sched.sv``           100 / 100 (100 %)   51 / 52 (98.1 %)
-``mpsn_wlock_dac.sv``             27 / 27 (100 %)     12 / 12 (100 %)
-``mpsn_wlock_engine.sv``          146 / 146 (100 %)   48 / 48 (100 %)
-``mpsn_wlock_demod.sv``           13 / 13 (100 %)     22 / 24 (91.7 %)
-``mpsn_wlock_servo.sv``           33 / 33 (100 %)     14 / 14 (100 %)
-``mpsn_wlock_mode.sv``            137 / 144 (95.1 %)  83 / 86 (96.5 %)
-Total                             672 / 683 (98.4 %)  294 / 302 (97.4 %)
-================================  =================  =================
+================================  ====================  ====================
+File                              Lines                 Branches
+================================  ====================  ====================
+``mpsn_wlock_regs.sv``            205 / 209 (98.1 %)    56 / 58 (96.6 %)
+``mpsn_wlock_status.sv``          11 / 11 (100 %)       8 / 8 (100 %)
+``mpsn_wlock_sched.sv``           100 / 100 (100 %)     51 / 52 (98.1 %)
+``mpsn_wlock_dac.sv``             27 / 27 (100 %)       12 / 12 (100 %)
+``mpsn_wlock_engine.sv``          146 / 146 (100 %)     48 / 48 (100 %)
+``mpsn_wlock_demod.sv``           13 / 13 (100 %)       22 / 24 (91.7 %)
+``mpsn_wlock_servo.sv``           33 / 33 (100 %)       14 / 14 (100 %)
+``mpsn_wlock_mode.sv``            137 / 144 (95.1 %)    83 / 86 (96.5 %)
+Total                             672 / 683 (98.4 %)    294 / 302 (97.4 %)
+================================  ====================  ====================
 
 The cover points are concurrent cover properties in four bind files,
 ``dv/coverage/mpsn_cover_wlock_*.sv``: every mode transition and command
@@ -172,27 +183,29 @@ released, each converter error case (unmatched, late, duplicate and flagged
 responses, timeouts, discards, responses in reset), each skip reason, the
 sweep token, a configuration or profile write in mid-update, a window
 operation waiting behind events, a window access waiting, and each PSLVERR
-case. Of 135 points, 133 are hit and two are waived. The five points below
-were missed by the first run, three of them are reached by
-``wlock_cover_gaps``, which was written for them, and two are waived.
+case. Of 135 points, the coverage run above hit 133 and waived two. The five
+points below were missed by the first run. Three of them are reached by
+``wlock_cover_gaps`` and one by ``wlock_window_next_update``, each written for
+them, and one is waived. ``make coverage TESTS="wlock_window_next_update
+wlock_dac_round_robin"`` hits ``c_wlock_window_empty_next_update``, whose
+waiver was then removed. The full run has not been repeated since.
 
-==================================  ====================================================================
-Point                               State
-==================================  ====================================================================
-``c_wlock_grant_refused``           waived, because a grant cannot find its channel out of QUEUED in the
-                                    block (``cover_waivers.txt``); the scheduler's property test
-                                    reaches it
-``c_wlock_code_replaces_pending``   ``wlock_cover_gaps``: HOLD, RELEASE, HOLD on a channel whose code
-                                    waits behind a stalled DAC, and only the last code reaches the DAC
-``c_wlock_code_behind_offered``     ``wlock_cover_gaps``: HOLD on the channel whose code is offered on
-                                    the stalled port, and the offered code goes first
-``c_wlock_event_set_and_clear``     ``wlock_cover_gaps``: a clearing write in the write-back cycle of a
-                                    FAULT leaves the bit set, one a cycle later clears it
-``c_wlock_window_empty_next_update``  waived: no CI test makes the window empty only at the next update
-                                    start, by a larger A written into the profile of a locked channel;
-                                    ``wlock_cover_gaps`` empties it by a WINDOW write, which the servo
-                                    catches at the update end
-==================================  ====================================================================
+======================================  ================================================================
+Point                                   State
+======================================  ================================================================
+``c_wlock_grant_refused``               waived, because a grant cannot find its channel out of QUEUED in
+                                        the block (``cover_waivers.txt``); the scheduler's property test
+                                        reaches it
+``c_wlock_code_replaces_pending``       ``wlock_cover_gaps``: HOLD, RELEASE, HOLD on a channel whose code
+                                        waits behind a stalled DAC, and only the last code reaches the DAC
+``c_wlock_code_behind_offered``         ``wlock_cover_gaps``: HOLD on the channel whose code is offered on
+                                        the stalled port, and the offered code goes first
+``c_wlock_event_set_and_clear``         ``wlock_cover_gaps``: a clearing write in the write-back cycle of a
+                                        FAULT leaves the bit set, one a cycle later clears it
+``c_wlock_window_empty_next_update``    ``wlock_window_next_update``: A raised from 32 to 200 in the profile
+                                        of a LOCKED channel whose window is 320 codes wide, so the servo
+                                        runs at the update end and the next update start enters FAULT RAIL
+======================================  ================================================================
 
 Mutants
 =======
@@ -224,23 +237,13 @@ reason.
        target counts from the end of the sweep. The channel locks 4.0
        updates after it enters LOCKING.
    * - Unlock and loss rules
-     - A channel detuned by about 330 to 677 codes keeps |e| below the reset
+     - A channel detuned by about 330 to 677 codes keeps ``|e|`` below the reset
        ``UNLOCK_THRESH`` and its power above the loss limit, so it stays
        LOCKED (review finding WS-12). The rules are those of the plan.
    * - Counter and status reads
      - The scoreboard accepts a range for the seven scheduler counters and
        checks the ``STATUS`` skip bits only when steady, because the
        specification does not fix the cycle an event reaches them.
-   * - Round-robin start of the code table
-     - A planted change of the channel at which the code table starts its
-       search was not caught by any test, because the order of codes of
-       different channels on the DAC port changes no outcome the tests
-       check.
-   * - Cover point not reached
-     - ``c_wlock_window_empty_next_update`` is waived. No CI test writes a
-       larger A into the profile of a locked channel so that its window is
-       empty only at the next update start. The window check at the update
-       start is reached on a move's arrival and on a release from HOLD.
    * - Full-range sweeps of all channels
      - Sweeps over the whole code range on all 32 channels need about 230
        million cycles and were not run.

@@ -271,6 +271,8 @@ module mpsn_wlock_tb #(
       "wl04":            test_wl04();
       "cover_gaps":      test_cover_gaps();
       "poll_starve":     test_poll_starve();
+      "window_next_update": test_window_next_update();
+      "dac_round_robin": test_dac_round_robin();
       default:           fail($sformatf("unknown test %s", name));
     endcase
   endtask

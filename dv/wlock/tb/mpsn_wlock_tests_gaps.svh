@@ -306,3 +306,355 @@ task automatic test_poll_starve();
   summary($sformatf("poll_starve: %0d reads over %0d frames, %0d requests, SKIP_BUSY %0d", reads,
                     frames, served, skips));
 endtask
+
+// =============================================================================
+// window_next_update: a larger A empties the window of a LOCKED channel at its
+// next update start
+// =============================================================================
+
+localparam int NextChannel   = 2;
+localparam int NextProfile   = 1;
+localparam int NextHalfWidth = 160;
+localparam int NextAmplitude = 200;
+
+// Good samples left in the update of a channel on profile NextProfile
+task automatic samples_left(int c, output int left);
+  int count;
+  int period;
+  bit minus;
+  int blank;
+  int kept;
+  int periods;
+  blank   = int'(mirror_profile[NextProfile][RegDither][19:16]);
+  kept    = 1 << int'(mirror_profile[NextProfile][RegDither][22:20]);
+  periods = 1 << int'(mirror_profile[NextProfile][RegDither][26:24]);
+  read_phase(c, count, period, minus);
+  left = 2 * periods * (blank + kept) - (2 * period + int'(minus)) * (blank + kept) - count;
+endtask
+
+task automatic test_window_next_update();
+  int               c;
+  int               bias;
+  int               bias_after;
+  int               low;
+  int               high;
+  int               left;
+  int               losses;
+  int               reacqs;
+  longint           written;
+  longint           fell;
+  longint           rises;
+  logic [DataW-1:0] dither;
+  logic [DataW-1:0] data;
+  state_view_t      view;
+
+  if (NumChannels < 5) begin
+    fail("the window_next_update test needs five channels");
+    return;
+  end
+  c = NextChannel;
+  plan_only(c, c, 20000.0, 0.0);
+  start_run();
+  copy_profile(NextProfile, 0);
+  chan_profile[c] = NextProfile;
+  dither          = mirror_profile[NextProfile][RegDither];
+  acquire(c, c);
+  wait_frames(10);
+
+  // Window of 2 x NextHalfWidth codes around the bias, kept for an update
+  read_bias(c, bias);
+  low  = bias - NextHalfWidth;
+  high = bias + NextHalfWidth;
+  write_reg(window_addr(c, WinWindow), {16'(high), 16'(low)});
+  wait_cycles(2 * update_cycles());
+  if (locked_o[c] !== 1'b1) begin
+    fail("window next update: the narrowed window ended the lock");
+  end
+  write_reg(AddrIrqEnableLo, DataW'(1) << c);
+  clear_events(c);
+  read_counts(c, losses, reacqs);
+
+  // Larger A written at a random point, at least four samples before the
+  // update end
+  wait_cycles($urandom_range(0, update_cycles()));
+  forever begin
+    samples_left(c, left);
+    if (left >= 4) begin
+      break;
+    end
+    wait_frames(left + 1);
+  end
+  written = cycle;
+  set_profile_reg(NextProfile, RegDither, {dither[31:16], 16'(NextAmplitude)});
+  read_state(c, view);
+  if (view.mode != ModeLocked || locked_o[c] !== 1'b1) begin
+    fail($sformatf("window next update: channel %0d in %s right after the DITHER write", c,
+                   mode_name(view.mode)));
+  end
+
+  // FAULT RAIL at the first update end, after the servo ran on the old A
+  wait_locked_low(c, longint'(left + 2) * frame_cycles(), "window next update");
+  fell = cycle;
+  if (fell < written + longint'(left - 2) * frame_cycles()) begin
+    fail($sformatf("window next update: lock ended %0d cycles after the write, %0d samples were left",
+                   fell - written, left));
+  end
+  wait_cycles(4);
+  if (irq_o !== 1'b1) begin
+    fail("window next update: irq_o low after the FAULT event");
+  end
+  expect_fault(c, FaultRail, CauseNone, "window next update");
+  expect_events(c, 4'b1000, "window next update");
+  expect_counts(c, losses, reacqs, "window next update");
+  read_bias(c, bias_after);
+  if (bias_after < low + int'(dither[15:0]) || bias_after > high - int'(dither[15:0])) begin
+    fail($sformatf("window next update: bias %0d outside [%0d, %0d] of the old A", bias_after,
+                   low + int'(dither[15:0]), high - int'(dither[15:0])));
+  end
+  read_reg(window_addr(c, WinIntegHi), data);
+  read_reg(window_addr(c, WinErrPower), data);
+  wait_cycles(16);
+  if (dac_code[c] != bias_after) begin
+    fail($sformatf("window next update: DAC code %0d in FAULT, expected bias %0d", dac_code[c],
+                   bias_after));
+  end
+  summary($sformatf("window_next_update: FAULT RAIL %0d cycles after the A write, %0d samples left",
+                    fell - written, left));
+
+  // RESTART with the large A: the sweep succeeds, arrival faults again
+  clear_events(c);
+  rises = locked_rise_cycle[c];
+  send_command(c, CmdRestart);
+  read_state(c, view);
+  if (view.mode == ModeFault || view.reason != FaultNone || view.cause != CauseNone ||
+      view.reacq_run != 0) begin
+    fail($sformatf("window next update: RESTART left %s reason %0d cause %0d run %0d",
+                   mode_name(view.mode), view.reason, view.cause, view.reacq_run));
+  end
+  wait_mode(c, ModeFault, 200 * frame_cycles(), "window empty at arrival");
+  expect_fault(c, FaultRail, CauseNone, "window empty at arrival");
+  expect_events(c, 4'b1000, "window empty at arrival");
+  expect_counts(c, losses, reacqs, "window empty at arrival");
+  if (locked_rise_cycle[c] != rises) begin
+    fail("window next update: LOCKED with the window empty");
+  end
+
+  // Profile restored: FAULT stays until RESTART, then the channel locks
+  set_profile_reg(NextProfile, RegDither, dither);
+  wait_frames(6);
+  expect_fault(c, FaultRail, CauseNone, "profile restored");
+  clear_events(c);
+  write_reg(AddrIrqEnableLo, 32'h0);
+  send_command(c, CmdRestart);
+  wait_locked(c, 200 * frame_cycles() + 8 * update_cycles(), "lock after the profile is restored");
+  expect_events(c, 4'b0001, "lock after the profile is restored");
+  expect_counts(c, losses, reacqs, "lock after the profile is restored");
+  read_bias(c, bias_after);
+  if (bias_after < low + int'(dither[15:0]) || bias_after > high - int'(dither[15:0])) begin
+    fail($sformatf("window next update: relocked bias %0d outside [%0d, %0d]", bias_after,
+                   low + int'(dither[15:0]), high - int'(dither[15:0])));
+  end
+  wait_cycles(update_cycles());
+  if (locked_o[c] !== 1'b1) begin
+    fail("window next update: lock lost after the relock");
+  end
+endtask
+
+// =============================================================================
+// dac_round_robin: pending codes leave the stalled port in channel order from
+// the channel after the one offered
+// =============================================================================
+
+// DAC transfers in port order
+bit order_log_on;
+int order_chan [$];
+int order_code [$];
+
+always @(posedge clk_i) begin
+  if (order_log_on && !sampled_in_reset() && dac_valid_o === 1'b1 && dac_ready_i === 1'b1) begin
+    order_chan.push_back(int'(dac_chan_o));
+    order_code.push_back(int'(dac_code_o));
+  end
+end
+
+// Order of the rule with the search starting at start_at, from the port
+// channel on (the offered code goes first whatever the rule)
+function automatic void order_of(int port, logic [63:0] pending, bit newer, int start_at,
+                                 output int chans [$]);
+  logic [63:0] left;
+  chans.delete();
+  chans.push_back(port);
+  left = pending;
+  left[port] = newer;
+  for (int i = 0; i < NumChannels; i++) begin
+    int q;
+    q = (start_at + i) % NumChannels;
+    if (left[q]) begin
+      chans.push_back(q);
+      left[q] = 1'b0;
+    end
+  end
+endfunction
+
+function automatic string chan_list(int chans [$]);
+  string text;
+  text = "";
+  foreach (chans[i]) begin
+    text = {text, (i == 0) ? "" : " ", $sformatf("%0d", chans[i])};
+  end
+  return text;
+endfunction
+
+task automatic wait_dac_idle(string what);
+  int quiet;
+  quiet = 0;
+  for (int i = 0; i < 4000 && quiet < 32; i++) begin
+    @(posedge clk_i);
+    quiet = (dac_valid_o === 1'b1) ? 0 : quiet + 1;
+  end
+  if (quiet < 32) begin
+    fail($sformatf("%s: the DAC port never went idle", what));
+  end
+endtask
+
+// One stall with the port on channel port and the others of pending waiting
+task automatic order_round(int port, logic [63:0] pending, bit newer, inout int beat_after,
+                           inout int beat_zero);
+  int          bias [NumChannels];
+  int          amplitude;
+  int          offered;
+  int          want [$];
+  int          after_at [$];
+  int          at_zero [$];
+  logic [DataW-1:0] data;
+  string       what;
+
+  what = $sformatf("round robin, port %0d", port);
+  for (int q = 0; q < NumChannels; q++) begin
+    read_bias(q, bias[q]);
+  end
+  amplitude = dither_amplitude(port);
+
+  dac_stall = 1'b1;
+  wait_cycles(4);
+
+  // Port channel leaves HOLD, its plus-phase code goes to the idle port
+  send_command(port, CmdRelease);
+  for (int i = 0; i < 64 && dac_valid_o !== 1'b1; i++) begin
+    @(posedge clk_i);
+  end
+  if (dac_valid_o !== 1'b1 || int'(dac_chan_o) != port) begin
+    fail($sformatf("%s: port shows valid %b channel %0d after the RELEASE", what, dac_valid_o,
+                   dac_chan_o));
+    dac_stall = 1'b0;
+    return;
+  end
+  offered = int'(dac_code_o);
+
+  // Other codes written in the reverse of their port order, the port
+  // channel's newer code last
+  for (int i = NumChannels - 1; i >= 1; i--) begin
+    int q;
+    q = (port + i) % NumChannels;
+    if (pending[q]) begin
+      send_command(q, CmdRelease);
+    end
+  end
+  if (newer) begin
+    send_command(port, CmdHold);
+  end
+  if (dac_valid_o !== 1'b1 || int'(dac_chan_o) != port || int'(dac_code_o) != offered) begin
+    fail($sformatf("%s: the offer changed during the stall", what));
+  end
+  read_reg(AddrStatus, data);
+  if (!data[9]) begin
+    fail($sformatf("%s: STATUS.DAC_WAITING low during the stall", what));
+  end
+
+  // Stall ends, every waiting code leaves in one burst
+  order_chan.delete();
+  order_code.delete();
+  order_log_on = 1'b1;
+  dac_stall    = 1'b0;
+  wait_cycles(48);
+  order_log_on = 1'b0;
+
+  order_of(port, pending, newer, port + 1, want);
+  order_of(port, pending, newer, port, after_at);
+  order_of(port, pending, newer, 0, at_zero);
+  if (order_chan != want) begin
+    fail($sformatf("%s: DAC order %s, expected %s", what, chan_list(order_chan), chan_list(want)));
+  end else begin
+    foreach (want[i]) begin
+      int q;
+      int code;
+      q    = want[i];
+      code = (q == port && i > 0) ? bias[q] : bias[q] + amplitude;
+      if (order_code[i] != code) begin
+        fail($sformatf("%s: channel %0d code %0d in place %0d, expected %0d", what, q,
+                       order_code[i], i, code));
+      end
+    end
+  end
+  if (after_at != want) begin
+    beat_after++;
+  end
+  if (at_zero != want) begin
+    beat_zero++;
+  end
+  summary($sformatf("dac_round_robin: port %0d%s, order %s", port, newer ? " with a newer code" : "",
+                    chan_list(order_chan)));
+
+  // Every channel held again, the port idle
+  for (int q = 0; q < NumChannels; q++) begin
+    if (pending[q] || (q == port && !newer)) begin
+      send_command(q, CmdHold);
+    end
+  end
+  wait_dac_idle(what);
+endtask
+
+task automatic test_dac_round_robin();
+  int beat_after;
+  int beat_zero;
+
+  if (NumChannels != 5) begin
+    fail("the dac_round_robin test needs five channels");
+    return;
+  end
+  plan_spread();
+  start_run();
+  acquire(0, NumChannels - 1);
+  wait_frames(10);
+  for (int c = 0; c < NumChannels; c++) begin
+    send_command(c, CmdHold);
+  end
+  wait_dac_idle("round robin set-up");
+  for (int c = 0; c < NumChannels; c++) begin
+    expect_held(c, ModeLocking, -1, "round robin set-up");
+  end
+
+  beat_after = 0;
+  beat_zero  = 0;
+  order_round(2, 64'b11011, 1'b1, beat_after, beat_zero);
+  order_round(4, 64'b01111, 1'b1, beat_after, beat_zero);
+  order_round(3, 64'b10010, 1'b1, beat_after, beat_zero);
+  order_round(1, 64'b01001, 1'b0, beat_after, beat_zero);
+  order_round(0, 64'b10100, 1'b1, beat_after, beat_zero);
+
+  // Rounds that a search from the offered channel or from 0 would fail
+  if (beat_after == 0 || beat_zero == 0) begin
+    fail($sformatf("round robin: the rounds tell the rule apart from a start at the offered channel %0d time(s), from channel 0 %0d time(s)",
+                   beat_after, beat_zero));
+  end
+  summary($sformatf("dac_round_robin: 5 rounds, %0d tell a start at the offered channel apart, %0d a start at channel 0",
+                    beat_after, beat_zero));
+
+  // Loops resume
+  for (int c = 0; c < NumChannels; c++) begin
+    send_command(c, CmdRelease);
+  end
+  for (int c = 0; c < NumChannels; c++) begin
+    wait_locked(c, 12 * update_cycles(), "relock after the rounds");
+  end
+endtask
