@@ -282,3 +282,28 @@ gl-ctrl: synth-mpsn_ctrl
 	fi
 	@grep '^NOTE    control outputs' $(GL_CTRL_LOG)
 	@echo "gl-ctrl: controller netlist test $(GL_CTRL_TEST) passed"
+
+# =============================================================================
+# Wavelength-lock netlist test
+# =============================================================================
+
+# A top-level test (dv/wlock/gl) on the synthesized wavelength-lock controller,
+# from unknown state. It is not part of CI.
+GL_WLOCK_DIR   = $(abspath $(BUILD_DIR))/gl/mpsn_wlock
+GL_WLOCK_TEST ?= enable_lock
+GL_WLOCK_LOG   = $(GL_WLOCK_DIR)/$(GL_WLOCK_TEST).log
+GL_WLOCK_KNOWN = ^NOTE    control outputs checked on [1-9][0-9]* cycles after reset, unknown on 0$$
+.PHONY: gl-wlock
+
+gl-wlock: synth-mpsn_wlock
+	mkdir -p $(GL_WLOCK_DIR)
+	$(GL_SIM) $(call gl_sim_opts,dv/wlock/gl/files.f,$(BUILD_DIR)/synth/mpsn_wlock/mpsn_wlock.v,mpsn_wlock_gl_tb,1) \
+	  +TEST=$(GL_WLOCK_TEST) > $(GL_WLOCK_LOG) 2>&1 || { tail -20 $(GL_WLOCK_LOG); exit 1; }
+	@if grep -Eq '$(GL_FAIL)' $(GL_WLOCK_LOG) || ! grep -q '^TEST PASSED' $(GL_WLOCK_LOG) || \
+	    ! grep -q '$(GL_WLOCK_KNOWN)' $(GL_WLOCK_LOG); then \
+	  tail -20 $(GL_WLOCK_LOG); \
+	  echo "gl-wlock: wavelength-lock netlist test $(GL_WLOCK_TEST) failed"; \
+	  exit 1; \
+	fi
+	@grep '^NOTE    \(control\|data\) outputs' $(GL_WLOCK_LOG)
+	@echo "gl-wlock: wavelength-lock netlist test $(GL_WLOCK_TEST) passed"

@@ -89,10 +89,15 @@ module mpsn_wlock_tb #(
   // Block and scoreboard
   // ===========================================================================
 
-  mpsn_wlock #(
+  // A synthesized netlist has no parameters and is of the default size
+  mpsn_wlock
+`ifndef MPSN_WLOCK_NETLIST
+  #(
     .NumChannels(NumChannels),
     .AdcW       (AdcW)
-  ) u_dut (
+  )
+`endif
+  u_dut (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .paddr_i        (paddr_i),
