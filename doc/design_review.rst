@@ -11,9 +11,8 @@ The plan was reviewed before design work by working concrete cases through
 it: requests that meet on one register or resource, full queues, errors and
 resets in mid-operation, and the budgets. Each finding gives the failing
 case, its severity, the fix now in the interface specification (by section
-title) and the test or run that covers it. Tests marked planned are not
-written and have not been run. The protocol models are those of
-``dv/protocol`` (``make model``).
+title) and the test or run that covers it. The protocol models are those
+of ``dv/protocol`` (``make model``).
 
 The findings of the architecture review are listed below.
 
@@ -60,9 +59,8 @@ The findings of the architecture review are listed below.
      - A sequencer read of one node follows a write to another node with no
        order, so a poll skip acts on stale state.
      - medium
-     - Fence bit per list entry, always set for a poll with a skip count.
-       Not yet in the specification, because "Command-List Sequencer" is not
-       specified in this revision.
+     - Fence bit per list entry, always set for a poll with a skip count
+       ("Command-List Sequencer").
      - ``seq_1`` and ``tb_seq_sweep`` passed
    * - DR-06
      - A crossing reset on one side replays the held transfer or takes a
@@ -126,8 +124,9 @@ The findings of the architecture review are listed below.
      - low
      - All tags are in flight, and the attempt time is derived from the
        loaded worst case (architecture, Budgets).
-     - ``ring_throughput_1`` passed; ``tb_throughput`` is a known issue,
-       below the write target, and was not run
+     - ``ring_throughput_1`` passed; ``tb_throughput`` passed above the
+       write target under ``make test-long`` (Marengo-PSN Verification,
+       Targets)
 
 The cases of the second review are listed below.
 
@@ -159,7 +158,7 @@ The cases of the second review are listed below.
        applied ("Node Behaviour", Broadcast). The fix is incomplete (M-2,
        M-4).
      - ``node_bcast`` passed; ``mpsn_msg`` passed for one node
-       (``msg_one_host``)
+       (``msg_one_host``) and for two nodes (``msg_two_nodes``)
    * - DR-16
      - A write accepted by the instrument just before its clock stopped is
        answered ``STALLED`` on retry and then takes effect, so software
@@ -203,8 +202,8 @@ specification. Each fix is now in the interface specification and in the
 models, where a ``FIX_`` constant set to false restores the first text. The
 last column names the model, and the target of ``make -C dv/protocol`` that
 shows the counterexample with the fix off. With every fix on, the models
-found no further fault at the sizes given in the README of
-``dv/protocol``.
+found no further fault at the sizes given in Protocol Models,
+Configurations.
 
 .. list-table::
    :header-rows: 1
@@ -254,8 +253,8 @@ found no further fault at the sizes given in the README of
      - The host's broadcasts become unsynchronized after 64 broadcasts
        since the last synchronization ("Controller Behaviour", Tags and
        sequence numbers).
-     - reasoning. The message model has one node and does not reach the
-       case (``m4``, run by hand only).
+     - reasoning, then ``mpsn_msg``, ``m4``, on the two-node
+       configuration (``msg_two_nodes``)
    * - M-5
      - An access of seq s is held in a stalled bridge, the phase ends
        ``TIMEOUT`` and the next request s+1 is answered ``BUSY``. When s
@@ -403,12 +402,12 @@ Wavelength-Lock Controller
 
 The plan of the wavelength-lock controller was reviewed in the same way
 before design work, and its findings WL-01 to WL-05 are fixed in the plan
-from which the specification was written. The specification
-(``doc/wlock_interface.rst``) was then reviewed on its own, by working
-concrete cases through its cycle rules and recomputing the loop figures of
-the reset profile on the ring model of its Targets section. Those findings
-are WS-01 to WS-13. WS-14 was found by a top-level test. Section names in
-the Fix column are those of the wavelength-lock controller specification.
+from which the specification was written. The specification (Marengo-PSN
+Wavelength-Lock Controller Specification) was then reviewed on its own, by
+working concrete cases through its cycle rules and recomputing the loop
+figures of the reset profile on the ring model of its Targets section. Those
+findings are WS-01 to WS-13. WS-14 was found by a top-level test. Section
+names in the Fix column are those of that specification.
 
 The findings of the plan review are listed below.
 
@@ -481,7 +480,7 @@ The findings of the specification review are listed below.
        twice 0.18, a margin of 13 %. After a hold release all neighbours
        restart in step, the crosstalk and the neighbours' dither raise the
        common-mode gain by about 20 %, and 8 to 32 channels oscillate with
-       |e| about 210 and never lock.
+       ``|e|`` about 210 and never lock.
      - high
      - Reset profile KP 0 and KI 12800, a gain of 1.11 with margin for the
        common mode ("Servo Profiles").
@@ -501,7 +500,7 @@ The findings of the specification review are listed below.
      - ``wlock_engine_random_*``, ``wlock_hold_pin``
    * - WS-04
      - With the tracking lag of the reset loop, a channel beside a sweeping
-       or moving neighbour sees |e| of 51 to 64, above ``LOCK_THRESH`` 48,
+       or moving neighbour sees ``|e|`` of 51 to 64, above ``LOCK_THRESH`` 48,
        and cannot lock during the neighbour's sweep.
      - medium
      - ``LOCK_THRESH`` 88, and the Acquisition target is stated per channel
@@ -558,7 +557,7 @@ The findings of the specification review are listed below.
        Demodulation").
      - ``wlock_engine_random_*``, ``wlock_mid_update``
    * - WS-12
-     - For a detuning of 330 to 677 codes |e| stays below ``UNLOCK_THRESH``
+     - For a detuning of 330 to 677 codes ``|e|`` stays below ``UNLOCK_THRESH``
        and the power above the loss limit, so a channel stays LOCKED while
        far off.
      - low

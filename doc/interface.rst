@@ -242,7 +242,7 @@ Worked Vectors
 
 The vectors below were computed by an independent implementation of the
 rules above (``dv/tests/pkt_check.py``) and are given in wire order. They are
-used by the package test.
+used by the test ``pkt_vectors``.
 
 ==  =================================================  ===============================================
 ID  Packet                                             Bytes 0 to 15

@@ -7,13 +7,13 @@ Marengo-PSN Wavelength-Lock Controller Architecture
 Design
 ======
 
-``mpsn_wlock`` is built from the six units below around one pipeline, the
+``mpsn_wlock`` is built from the nine units below around one pipeline, the
 engine, which owns the channel context RAM. Types, the register map and the
 context layout are defined in ``mpsn_wlock_pkg``. The block takes the
 project's common wrappers: ``mpsn_rst_sync`` for its reset, ``mpsn_cdc_sync``
 for ``hold_i``, ``mpsn_ram_1r1w`` for the context RAM and ``mpsn_fifo`` where
 a FIFO is needed. The behaviour at the ports is specified in the
-wavelength-lock controller specification (``doc/wlock_interface.rst``).
+Marengo-PSN Wavelength-Lock Controller Specification.
 
 The units and their files are listed below.
 

@@ -497,7 +497,7 @@ heater-code units, so it holds every 16-bit code with room for the
 saturation check. The rail test takes the sum before the anti-windup
 clamp (u), so it is set while the servo asks for a code outside the window
 and not for a resonance just inside its edge. The last error, mean power,
-integrator, target and bias are stored, then the mode checks below run. |e| is the absolute value of e
+integrator, target and bias are stored, then the mode checks below run. ``|e|`` is the absolute value of e
 as a 17-bit number.
 
 Mode Checks at an Update End
@@ -512,11 +512,11 @@ selected at the update end.
 #. Otherwise a rail run at ``RAIL_COUNT`` starts a re-acquisition with
    cause rail.
 #. Otherwise, in LOCKING, the lock run is incremented when
-   |e| <= ``LOCK_THRESH``, else cleared. A lock run at ``LOCK_COUNT``
+   ``|e|`` <= ``LOCK_THRESH``, else cleared. A lock run at ``LOCK_COUNT``
    enters LOCKED, sets the LOCKED event, and clears the re-acquisition run,
    the cause, the lock run and the unlock run.
 #. Otherwise, in LOCKED, the unlock run is incremented when
-   |e| > ``UNLOCK_THRESH``, else cleared. An unlock run at ``UNLOCK_COUNT``
+   ``|e|`` > ``UNLOCK_THRESH``, else cleared. An unlock run at ``UNLOCK_COUNT``
    enters LOCKING, sets the UNLOCKED event, increments the lock losses and
    clears the lock and unlock runs.
 #. A channel still in LOCKING or LOCKED starts its next update.
@@ -645,7 +645,7 @@ a host operation meets other activity on one channel are listed below.
 =========================================================  =======================================================
 Meeting                                                    Outcome
 =========================================================  =======================================================
-window access and a sample event of the same channel      the event goes first if it is in the event FIFO when the
+window access and a sample event of the same channel       the event goes first if it is in the event FIFO when the
                                                            access would enter, else the access goes first
 command while a request of the channel is outstanding      the command is applied, and the request is discarded
 configuration write during an update                       A, B, K, N and ``ERR_SHIFT`` apply from the next update
