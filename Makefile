@@ -114,12 +114,13 @@ mutants:
 	  --out $(abspath $(BUILD_DIR))/mutants $(MUTANTS)
 
 # Line and branch coverage of the RTL over the CI tests, against 90 %, and
-# the test plan's cover points, each hit or waived. A test may take 1500 s,
-# because the slowest network test runs past 600 s in the coverage simulator
-# when the other CI targets share the machine.
+# the test plan's cover points, each hit or waived. A test may take 1500 s and
+# a build 1800 s, because the node testbench takes about 900 s to build when
+# the other CI targets share the machine.
 .PHONY: coverage
 coverage:
 	$(PYTHON) dv/coverage/run.py --list dv/tests.list --jobs $(JOBS) --target 90 --timeout 1500 \
+	  --build-timeout 1800 \
 	  --exclusions dv/coverage/exclusions.txt --out $(abspath $(BUILD_DIR))/coverage \
 	  --covers dv/coverage --cover-waivers dv/coverage/cover_waivers.txt \
 	  --build '$(COV_BUILD)' --run '$(COV_RUN)' --merge '$(COV_MERGE)' \

@@ -458,11 +458,12 @@ def main():
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
     # Builds, with the tests of each build started as soon as it is built.
-    # The top-level and node testbenches take longest to build, so they go
-    # first.
+    # The top-level, node and wlock testbenches take longest to build, so
+    # they go first.
     failures = []
     keys = sorted({(test.top, test.filelist) for test in tests},
-                  key=lambda key: (not key[1].startswith(("dv/tb/", "dv/unit/node/")), key))
+                  key=lambda key: (not key[1].startswith(("dv/tb/", "dv/unit/node/", "dv/wlock/tb/")),
+                                   key))
     built = set()
     passed = []
     failed = []
