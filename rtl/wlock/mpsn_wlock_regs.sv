@@ -203,127 +203,196 @@ module mpsn_wlock_regs
   endfunction
 
   // ===========================================================================
-  // Setup-phase decode
+  // Access decode
   // ===========================================================================
 
-  logic                    run_q;
-  sel_e                    sel;
-  logic                    read_only;
-  logic                    run_guarded;
-  logic                    aligned;
-  logic     [ApbAddrW-1:0] word_addr;
-  logic     [WinSlotW-1:0] win_slot;
-  win_reg_e                win_reg;
-  logic                    command_refused;
-  logic                    error;
+  localparam int unsigned DecodeBus = 0;
+  localparam int unsigned DecodeHeld = 1;
+  localparam int unsigned NumDecodes = 2;
 
-  assign aligned   = (paddr_i[1:0] == 2'b00);
-  assign word_addr = {paddr_i[ApbAddrW-1:2], 2'b00};
-  assign win_slot  = paddr_i[ApbAddrW-1:WindowShift] - WinSlotBase;
-  assign win_reg   = win_reg_e'(paddr_i[WindowShift-1:2]);
+  logic                                 run_q;
+  logic                                 first_q;
+  logic                                 after_reset_q;
+  sel_e                                 sel_q;
+  logic                                 error_q;
+  logic                                 window_q;
+  logic                                 write_q;
+  logic  [  ApbAddrW-1:0]               addr_q;
+  word_t                                wdata_q;
+  logic                                 bus_write_q;
+  logic  [           3:0]               bus_strobe_q;
+  logic  [NumDecodes-1:0][ApbAddrW-1:0] decode_addr;
+  word_t [NumDecodes-1:0]               decode_wdata;
+  logic  [NumDecodes-1:0]               decode_write;
+  logic  [NumDecodes-1:0][         3:0] decode_strobe;
+  sel_e  [NumDecodes-1:0]               decode_sel;
+  logic  [NumDecodes-1:0]               decode_error;
 
-  always_comb begin
-    sel         = SelNone;
-    read_only   = 1'b0;
-    run_guarded = 1'b0;
-    if (paddr_i[ApbAddrW-1:RegionShift] == '0) begin
-      case (word_addr)
-        AddrId: begin
-          sel       = SelId;
-          read_only = 1'b1;
+  // Decode of the bus, and of the bus held from the cycle before
+  assign decode_addr[DecodeBus]    = paddr_i;
+  assign decode_wdata[DecodeBus]   = pwdata_i;
+  assign decode_write[DecodeBus]   = pwrite_i;
+  assign decode_strobe[DecodeBus]  = pstrb_i;
+  assign decode_addr[DecodeHeld]   = addr_q;
+  assign decode_wdata[DecodeHeld]  = wdata_q;
+  assign decode_write[DecodeHeld]  = bus_write_q;
+  assign decode_strobe[DecodeHeld] = bus_strobe_q;
+
+  for (genvar d = 0; d < NumDecodes; d++) begin : g_decode
+    sel_e                    sel;
+    logic                    read_only;
+    logic                    run_guarded;
+    logic                    aligned;
+    logic     [ApbAddrW-1:0] word_addr;
+    logic     [WinSlotW-1:0] win_slot;
+    win_reg_e                win_reg;
+    logic                    command_refused;
+    logic                    profile_invalid;
+    logic                    error;
+
+    assign aligned   = (decode_addr[d][1:0] == 2'b00);
+    assign word_addr = {decode_addr[d][ApbAddrW-1:2], 2'b00};
+    assign win_slot  = decode_addr[d][ApbAddrW-1:WindowShift] - WinSlotBase;
+    assign win_reg   = win_reg_e'(decode_addr[d][WindowShift-1:2]);
+
+    always_comb begin
+      sel         = SelNone;
+      read_only   = 1'b0;
+      run_guarded = 1'b0;
+      if (decode_addr[d][ApbAddrW-1:RegionShift] == '0) begin
+        case (word_addr)
+          AddrId: begin
+            sel       = SelId;
+            read_only = 1'b1;
+          end
+          AddrParams: begin
+            sel       = SelParams;
+            read_only = 1'b1;
+          end
+          AddrCtrl:                                                     sel = SelCtrl;
+          AddrSlotCycles: begin
+            sel         = SelSlotCycles;
+            run_guarded = 1'b1;
+          end
+          AddrAdcTimeout: begin
+            sel         = SelAdcTimeout;
+            run_guarded = 1'b1;
+          end
+          AddrStatus:                                                   sel = SelStatus;
+          AddrIrqEventMask:                                             sel = SelEventMask;
+          AddrIrqPendingLo: begin
+            sel       = SelPendingLo;
+            read_only = 1'b1;
+          end
+          AddrIrqPendingHi: begin
+            sel       = SelPendingHi;
+            read_only = 1'b1;
+          end
+          AddrIrqEnableLo:                                              sel = SelEnableLo;
+          AddrIrqEnableHi:                                              sel = SelEnableHi;
+          AddrLockedLo: begin
+            sel       = SelLockedLo;
+            read_only = 1'b1;
+          end
+          AddrLockedHi: begin
+            sel       = SelLockedHi;
+            read_only = 1'b1;
+          end
+          AddrRspDropped, AddrRspFlagged, AddrAdcTimeouts, AddrSkipDac: sel = SelCounter;
+          AddrSkipBusy, AddrSkipPort, AddrDiscarded:                    sel = SelCounter;
+          default:                                                      ;
+        endcase
+      end else if (decode_addr[d][ApbAddrW-1:RegionShift] ==
+                   ProfileBase[ApbAddrW-1:RegionShift]) begin
+        if (word_addr[ProfileShift-1:0] <= ProfLimits) begin
+          sel = SelProfile;
         end
-        AddrParams: begin
-          sel       = SelParams;
-          read_only = 1'b1;
+      end else if (decode_addr[d][ApbAddrW-1:RegionShift] ==
+                   EventBase[ApbAddrW-1:RegionShift]) begin
+        if (32'(decode_addr[d][ChanW+1:2]) < NumChannels) begin
+          sel = SelEvent;
         end
-        AddrCtrl:                                                     sel = SelCtrl;
-        AddrSlotCycles: begin
-          sel         = SelSlotCycles;
-          run_guarded = 1'b1;
+      end else if (decode_addr[d] >= WindowBase) begin
+        if (32'(win_slot) < NumChannels) begin
+          sel       = SelWindow;
+          read_only = (win_reg >= WinStatus);
         end
-        AddrAdcTimeout: begin
-          sel         = SelAdcTimeout;
-          run_guarded = 1'b1;
-        end
-        AddrStatus:                                                   sel = SelStatus;
-        AddrIrqEventMask:                                             sel = SelEventMask;
-        AddrIrqPendingLo: begin
-          sel       = SelPendingLo;
-          read_only = 1'b1;
-        end
-        AddrIrqPendingHi: begin
-          sel       = SelPendingHi;
-          read_only = 1'b1;
-        end
-        AddrIrqEnableLo:                                              sel = SelEnableLo;
-        AddrIrqEnableHi:                                              sel = SelEnableHi;
-        AddrLockedLo: begin
-          sel       = SelLockedLo;
-          read_only = 1'b1;
-        end
-        AddrLockedHi: begin
-          sel       = SelLockedHi;
-          read_only = 1'b1;
-        end
-        AddrRspDropped, AddrRspFlagged, AddrAdcTimeouts, AddrSkipDac: sel = SelCounter;
-        AddrSkipBusy, AddrSkipPort, AddrDiscarded:                    sel = SelCounter;
-        default:                                                      ;
-      endcase
-    end else if (paddr_i[ApbAddrW-1:RegionShift] == ProfileBase[ApbAddrW-1:RegionShift]) begin
-      if (word_addr[ProfileShift-1:0] <= ProfLimits) begin
-        sel = SelProfile;
       end
-    end else if (paddr_i[ApbAddrW-1:RegionShift] == EventBase[ApbAddrW-1:RegionShift]) begin
-      if (32'(paddr_i[ChanW+1:2]) < NumChannels) begin
-        sel = SelEvent;
+    end
+
+    assign command_refused = (win_reg == WinCommand) &&
+        !(decode_wdata[d][2:0] inside {CmdEnable, CmdDisable, CmdHold, CmdRelease, CmdManual,
+                                       CmdRestart});
+    assign profile_invalid = profile_refused(word_addr[ProfileShift-1:0], decode_wdata[d]);
+
+    always_comb begin
+      error = !aligned || (sel == SelNone);
+      if (decode_write[d]) begin
+        if ((decode_strobe[d] != StrobeFull) || read_only || (run_guarded && run_q)) begin
+          error = 1'b1;
+        end
+        if ((sel == SelProfile) && profile_invalid) begin
+          error = 1'b1;
+        end
+        if ((sel == SelWindow) && command_refused) begin
+          error = 1'b1;
+        end
       end
-    end else if (paddr_i >= WindowBase) begin
-      if (32'(win_slot) < NumChannels) begin
-        sel       = SelWindow;
-        read_only = (win_reg >= WinStatus);
-      end
+    end
+
+    assign decode_sel[d]   = sel;
+    assign decode_error[d] = error;
+  end
+
+  // An access phase in the first cycle after reset had its setup cycle in
+  // reset, so first_q leaves reset set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q       <= 1'b1;
+      after_reset_q <= 1'b1;
+      sel_q         <= SelNone;
+      error_q       <= 1'b1;
+      window_q      <= 1'b0;
+      write_q       <= 1'b0;
+    end else begin
+      first_q       <= psel_i && !penable_i;
+      after_reset_q <= 1'b0;
+      sel_q         <= decode_sel[DecodeBus];
+      error_q       <= decode_error[DecodeBus];
+      window_q      <= (decode_sel[DecodeBus] == SelWindow) && !decode_error[DecodeBus];
+      write_q       <= pwrite_i;
     end
   end
 
-  assign command_refused = (win_reg == WinCommand) &&
-      !(pwdata_i[2:0] inside {CmdEnable, CmdDisable, CmdHold, CmdRelease, CmdManual, CmdRestart});
-
-  always_comb begin
-    error = !aligned || (sel == SelNone);
-    if (pwrite_i) begin
-      if ((pstrb_i != StrobeFull) || read_only || (run_guarded && run_q)) begin
-        error = 1'b1;
-      end
-      if ((sel == SelProfile) && profile_refused(word_addr[ProfileShift-1:0], pwdata_i)) begin
-        error = 1'b1;
-      end
-      if ((sel == SelWindow) && command_refused) begin
-        error = 1'b1;
-      end
-    end
-  end
-
-  // The decode is loaded in every cycle, reset included, and is used only in
-  // the cycle after a setup cycle. This keeps the bus decode off the output
-  // paths, and an access whose setup cycle fell in reset is still answered
-  // in its first access cycle. A master left waiting across a reset counts
-  // as a new access in the first cycle after it.
-  logic                 first_q;
-  sel_e                 sel_q;
-  logic                 error_q;
-  logic                 window_q;
-  logic                 write_q;
-  logic  [ApbAddrW-1:0] addr_q;
-  word_t                wdata_q;
-
+  // Bus of the previous cycle, loaded in reset as well
   always_ff @(posedge clk_i) begin
-    first_q  <= psel_i && (!penable_i || !rst_ni);
-    sel_q    <= sel;
-    error_q  <= error;
-    window_q <= (sel == SelWindow) && !error;
-    write_q  <= pwrite_i;
-    addr_q   <= paddr_i;
-    wdata_q  <= pwdata_i;
+    addr_q       <= paddr_i;
+    wdata_q      <= pwdata_i;
+    bus_write_q  <= pwrite_i;
+    bus_strobe_q <= pstrb_i;
+  end
+
+  // The decode registers leave reset empty, so in the first cycle after reset
+  // the access is decoded again from the bus held from the cycle before, which
+  // the access phase keeps stable. The held bus is decoded, not the live one,
+  // to keep the decode off the paths from the bus to pready_o and prdata_o.
+  sel_e access_sel;
+  logic access_error;
+  logic access_window;
+  logic access_write;
+
+  always_comb begin
+    if (after_reset_q) begin
+      access_sel    = decode_sel[DecodeHeld];
+      access_error  = decode_error[DecodeHeld];
+      access_window = (decode_sel[DecodeHeld] == SelWindow) && !decode_error[DecodeHeld];
+      access_write  = bus_write_q;
+    end else begin
+      access_sel    = sel_q;
+      access_error  = error_q;
+      access_window = window_q;
+      access_write  = write_q;
+    end
   end
 
   // ===========================================================================
@@ -342,13 +411,13 @@ module mpsn_wlock_regs
 
   assign access       = psel_i && penable_i;
   assign start        = rst_ni && first_q;
-  assign reply        = start && !window_q;
-  assign commit       = access && reply && write_q && !error_q;
-  assign read         = reply && !write_q && !error_q;
-  assign window_start = access && start && window_q;
+  assign reply        = start && !access_window;
+  assign commit       = access && reply && access_write && !access_error;
+  assign read         = reply && !access_write && !access_error;
+  assign window_start = access && start && access_window;
 
   assign pready_o     = access && (reply || answer_q);
-  assign pslverr_o    = access && reply && error_q;
+  assign pslverr_o    = access && reply && access_error;
 
   always_comb begin
     if (answer_q) begin
@@ -375,7 +444,7 @@ module mpsn_wlock_regs
     op_d.chan      = chan_t'(addr_q[ApbAddrW-1:WindowShift] - WinSlotBase);
     op_d.reg_index = win_reg_e'(addr_q[WindowShift-1:2]);
     op_d.wdata     = wdata_q;
-    if (!write_q) begin
+    if (!access_write) begin
       op_d.kind = OpRead;
     end else if (op_d.reg_index == WinCommand) begin
       op_d.kind = OpCommand;
@@ -454,8 +523,8 @@ module mpsn_wlock_regs
   assign timeout_slot_written = timeout_limited(timeout_raw_q, limit_written);
   assign timeout_written = timeout_limited(wdata_q[TimeoutW-1:0], limit_q);
 
-  assign slot_commit = commit && (sel_q == SelSlotCycles);
-  assign timeout_commit = commit && (sel_q == SelAdcTimeout);
+  assign slot_commit = commit && (access_sel == SelSlotCycles);
+  assign timeout_commit = commit && (access_sel == SelAdcTimeout);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,7 +534,7 @@ module mpsn_wlock_regs
       limit_q       <= LimitReset;
       timeout_q     <= LimitReset;
     end else begin
-      if (commit && (sel_q == SelCtrl)) begin
+      if (commit && (access_sel == SelCtrl)) begin
         run_q <= wdata_q[0];
       end
       if (slot_commit) begin
@@ -498,10 +567,10 @@ module mpsn_wlock_regs
   always_comb begin
     enable_d = enable_q;
     for (int c = 0; c < NumChannels; c++) begin
-      if ((c < HalfChannels) && commit && (sel_q == SelEnableLo)) begin
+      if ((c < HalfChannels) && commit && (access_sel == SelEnableLo)) begin
         enable_d[c] = wdata_q[c%HalfChannels];
       end
-      if ((c >= HalfChannels) && commit && (sel_q == SelEnableHi)) begin
+      if ((c >= HalfChannels) && commit && (access_sel == SelEnableHi)) begin
         enable_d[c] = wdata_q[c%HalfChannels];
       end
     end
@@ -509,7 +578,7 @@ module mpsn_wlock_regs
 
   // A skip in the cycle of a clearing write leaves its flag set
   assign skipped_set   = {counts_i.skip_port, counts_i.skip_busy, counts_i.skip_dac};
-  assign skipped_clear = (commit && (sel_q == SelStatus)) ? wdata_q[2:0] : '0;
+  assign skipped_clear = (commit && (access_sel == SelStatus)) ? wdata_q[2:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -519,7 +588,7 @@ module mpsn_wlock_regs
     end else begin
       enable_q  <= enable_d;
       skipped_q <= (skipped_q & ~skipped_clear) | skipped_set;
-      if (commit && (sel_q == SelEventMask)) begin
+      if (commit && (access_sel == SelEventMask)) begin
         mask_q <= wdata_q[NumEvents-1:0];
       end
     end
@@ -532,7 +601,7 @@ module mpsn_wlock_regs
   // Event clearing
   // ===========================================================================
 
-  assign ev_clear_valid_o = commit && (sel_q == SelEvent);
+  assign ev_clear_valid_o = commit && (access_sel == SelEvent);
   assign ev_clear_chan_o  = addr_q[ChanW+1:2];
   assign ev_clear_bits_o  = wdata_q[NumEvents-1:0];
 
@@ -561,7 +630,7 @@ module mpsn_wlock_regs
       count_q <= '0;
     end else begin
       for (int k = 0; k < NumCounters; k++) begin
-        if (commit && (sel_q == SelCounter) && (count_index == 3'(k))) begin
+        if (commit && (access_sel == SelCounter) && (count_index == 3'(k))) begin
           count_q[k] <= '0;
         end else if (count_pulse[k] && (count_q[k] != '1)) begin
           count_q[k] <= count_q[k] + 1'b1;
@@ -586,7 +655,7 @@ module mpsn_wlock_regs
       for (int p = 0; p < NumProfiles; p++) begin
         profile_q[p] <= ProfileDefault;
       end
-    end else if (commit && (sel_q == SelProfile)) begin
+    end else if (commit && (access_sel == SelProfile)) begin
       profile_q[profile_index] <=
           profile_written(profile_q[profile_index], profile_offset, wdata_q);
     end
@@ -621,7 +690,7 @@ module mpsn_wlock_regs
 
   always_comb begin
     read_word = '0;
-    case (sel_q)
+    case (access_sel)
       SelId:         read_word = {BlockId, ReleaseMajor, ReleaseMinor};
       SelParams: begin
         read_word[6:0]  = 7'(NumChannels);
@@ -665,6 +734,9 @@ module mpsn_wlock_regs
   `MPSN_ASSERT(a_access_held, access && !pready_o |=> access && $stable
                               ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
   `MPSN_ASSERT(a_enable_selected, penable_i |-> psel_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_held_after_reset, after_reset_q && access |-> $stable({paddr_i, pwrite_i,
+                                                                        pwdata_i, pstrb_i}), clk_i,
+               rst_ni)
 
   // Slave rules
   `MPSN_ASSERT(a_ready_in_access, pready_o |-> access, clk_i, rst_ni)
