@@ -211,11 +211,12 @@ Mutants
 =======
 
 The block's 15 rows of the mutant table (M38 to M52, 8 on control lines
-and 7 on data lines) were drawn and committed before any of them ran. All
-15 are killed by ``make mutants``, 8 by the engine's directed unit test and
-7 by the register and scheduler property tests and ``wlock_regs``, as
-listed in
-``dv/mutants/README.rst``.
+and 7 on data lines) were drawn and committed before any of them ran. M38
+left the table when the register block's decode was rewritten with a reset,
+and M53, of the same unit and class, was drawn in its place. All 15 rows
+(M39 to M53) are killed by ``make mutants``, 8 by the engine's directed unit
+test and 7 by the register and scheduler property tests and ``wlock_regs``,
+as listed in the Marengo-PSN Mutant Table, section Results.
 
 Known Issues
 ============
