@@ -28,30 +28,35 @@ Testbenches
 
 The testbenches and what they cover are listed below.
 
-====================  ====================  ===========================================================================
-Testbench             Tests                 Coverage
-====================  ====================  ===========================================================================
-``dv/tb``             ``tb_*``              four rings of real nodes with instrument models (ADC, DAC, clear-on-read
-                                            status, heater thermal model, TIA gain), link fault model with single
-                                            and cancelling paired errors, APB and JTAG drivers, sequencer access,
-                                            reference model with fault-log prediction, exactly-once scoreboard and
-                                            a latency check on the completions of all three hosts, and wrapper tops
-                                            of the three reduced builds
-``dv/unit/node``      ``node_*``            the node against its own transaction model, every decision rule, records,
-                                            insertion and drain, broadcast, delineation, bridge timeout, resets,
-                                            counters at saturation
-``dv/unit/ring``      ``ring_*``            the ring controller with behavioural nodes, every operation, errors,
-                                            late and unserved answers, fail-fast, reset, throughput on 64 nodes
-``dv/unit/bridge``    ``bridge_*``          the instrument bridge with a stoppable instrument clock and both resets
-``dv/unit/txrx``      ``txrx_*``            transmitter to receiver through a corrupting ring, recovery manager
-``dv/unit/delin``     ``delin_*``           delineation from HUNT, garbage, slips, lock moves and non-default ALPHA, DELTA
-``dv/unit/apb``       ``apb_*``             APB decode, descriptors, completion FIFO and reservation, CSR block
-``dv/unit/tap``       ``tap_*``             TAP state machine, PACKET register, crossings, core and TAP resets
-``dv/unit/seq``       ``seq_*``             sequencer list, fences, skips, abort, completion queue, reduced build
-``dv/unit/common``    ``fifo_*`` and more   FIFO, handshake crossing and RAM wrappers
-``dv/formal/sim``     ``*_props_*``         the formal properties restated as concurrent assertions
-``dv/unit/ctrl_gl``   ``make gl-ctrl``      the directed top-level test on the synthesized controller from unknown state
-====================  ====================  ===========================================================================
+======================  ===========================  ===========================================================================
+Testbench               Tests                        Coverage
+======================  ===========================  ===========================================================================
+``dv/tb``               ``tb_*``                     four rings of real nodes with instrument models (ADC, DAC, clear-on-read
+                                                     status, heater thermal model, TIA gain), link fault model with single
+                                                     and cancelling paired errors, APB and JTAG drivers, sequencer access,
+                                                     reference model with fault-log prediction, exactly-once scoreboard and
+                                                     a latency check on the completions of all three hosts, and wrapper tops
+                                                     of the three reduced builds
+``dv/unit/node``        ``node_*``                   the node against its own transaction model, every decision rule, records,
+                                                     insertion and drain, broadcast, delineation, bridge timeout, resets,
+                                                     counters at saturation
+``dv/unit/ring``        ``ring_*``                   the ring controller with behavioural nodes, every operation, errors,
+                                                     late and unserved answers, fail-fast, reset, throughput on 64 nodes
+``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets
+``dv/unit/txrx``        ``txrx_*``                   transmitter to receiver through a corrupting ring, recovery manager
+``dv/unit/delin``       ``delin_*``                  delineation from HUNT, garbage, slips, lock moves and non-default ALPHA, DELTA
+``dv/unit/apb``         ``apb_*``                    APB decode, descriptors, completion FIFO and reservation, CSR block
+``dv/unit/tap``         ``tap_*``                    TAP state machine, PACKET register, crossings, core and TAP resets
+``dv/unit/seq``         ``seq_*``                    sequencer list, fences, skips, abort, completion queue, reduced build
+``dv/unit/common``      ``fifo_*`` and more          FIFO, handshake crossing and RAM wrappers
+``dv/unit/errlog``      ``errlog_*``                 fault staging queues, log and its registers, with ring stand-ins
+``dv/unit/node_smoke``  ``node_smoke_*``             directed smoke test of one node through both clocks
+``dv/tests``            ``pkt_vectors``              packet functions (HEC, CRC-16, scrambling) against the worked vectors
+``dv/mutants/tests``    ``node_insert_drops_*``      insertion drops of a node, and FINAL responses passing a busy node,
+                        ``node_pass_final_*``        tests that the mutant runner adds to its list
+``dv/formal/sim``       ``*_props_*``                the formal properties restated as concurrent assertions
+``dv/unit/ctrl_gl``     ``make gl-ctrl``             the directed top-level test on the synthesized controller from unknown state
+======================  ===========================  ===========================================================================
 
 Invariants
 ==========
@@ -363,8 +368,9 @@ the first three are named.
      - ``ring_m8_send_at_end``
 
 
-No point is waived, and ``cover_waivers.txt`` holds no row. All 86 points
-are hit. ``tb_not_sent_ring_down`` reaches ``c_dr11_not_sent_ring_down`` by
+No point of the network is waived, and all 86 are hit. The rows of
+``cover_waivers.txt`` are points of the wavelength-lock controller, listed
+in its verification document. ``tb_not_sent_ring_down`` reaches ``c_dr11_not_sent_ring_down`` by
 holding three tags unsent with ``IDLE_MIN`` 1 while garbage into the
 receiver takes its ring down, and ``tb_tap_reset_held`` reaches
 ``c_reset_tap_access_after`` by resetting the TAP from Exit1-DR while a TAP
@@ -536,8 +542,8 @@ them to zero. The run takes 2.2 million core cycles, 4.3 s under
 Seeds
 =====
 
-Every test runs one fixed seed. The random and error tests run three seeds
-each in ``make test``, as listed below.
+Every test runs one fixed seed. The random and error tests below run
+three seeds each in ``make test``. The other unit tests run one or two.
 
 ==========================================  =======  ==========================================
 Tests                                       Seeds    Settings
@@ -553,8 +559,10 @@ Tests                                       Seeds    Settings
 Known Issues
 ============
 
-Every failing test, missed target and known weakness is listed below with
-its reason. No registered test fails.
+Every failing test, missed target and known weakness of the network is
+listed below with its reason. No test of the network fails. Those of the
+wavelength-lock controller are listed in its verification document, section
+Known Issues.
 
 .. list-table::
    :header-rows: 1
@@ -606,12 +614,14 @@ its reason. No registered test fails.
        bound on the wait in a ring queue, so the test passes and the RTL is
        unchanged.
    * - Coverage run
-     - The second and third seeds of ``tb_random``, ``tb_errors`` and
-       ``tb_paired_errors`` and the test ``tb_tap_ticket_wrap`` are left
-       out of ``make coverage`` (``dv/coverage/left_out.txt``). They run in
-       ``make test``. The coverage run gives each test 1,500 s, because
-       ``tb_paired_errors_1`` takes up to 832 s in the coverage simulator
-       while the other CI targets share the machine.
+     - ``make coverage`` leaves out the CI tests named in
+       ``dv/coverage/left_out.txt``, each with its reason, to keep the CI run
+       near half an hour. Most are long tests whose every line, branch and
+       cover point was also hit by the tests that stay, in the per-test data
+       of a coverage run that still held them. The second and third seeds of
+       the random and error tests, six 32-channel tests of the
+       wavelength-lock controller and ``tb_tap_ticket_wrap`` are left out
+       for time alone. Every left-out test runs in ``make test``.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet
