@@ -50,6 +50,9 @@ module mpsn_wlock_sched
   localparam int unsigned EventCountW = LevelW + 1;
   localparam int unsigned OwedW = ChanW + 1;
   localparam int unsigned ClassW = $bits(class_e);
+  // Pushes in a cycle, and the cases of none, one or both late ones
+  localparam int unsigned MaxPushes = 3;
+  localparam int unsigned LateCases = 3;
 
   typedef logic [CountTagW-1:0] req_count_t;
 
@@ -106,12 +109,12 @@ module mpsn_wlock_sched
 
   // Remaining cycles of a transferred request, zero in its last cycle
   logic       [   TimeoutW-1:0]             timer_q       [NumChannels];
+  // Set while timer_q is zero, so that the timeout takes no compare
+  logic       [NumChannels-1:0]             timer_last_q;
 
   // Views padded to every channel number, so a channel field indexes them
   // directly and a number at or above NumChannels reads as idle
   logic       [MaxChannels-1:0]             out_view;
-  logic       [MaxChannels-1:0]             sent_view;
-  logic       [MaxChannels-1:0]             discard_view;
   logic       [MaxChannels-1:0]             queued_view;
   logic       [MaxChannels-1:0]             hold_view;
   logic       [MaxChannels-1:0]             inflight_view;
@@ -121,8 +124,6 @@ module mpsn_wlock_sched
 
   always_comb begin
     out_view      = '0;
-    sent_view     = '0;
-    discard_view  = '0;
     queued_view   = '0;
     hold_view     = '0;
     inflight_view = '0;
@@ -131,8 +132,6 @@ module mpsn_wlock_sched
     count_view    = '0;
     for (int c = 0; c < NumChannels; c++) begin
       out_view[c]      = out_q[c];
-      sent_view[c]     = sent_q[c];
-      discard_view[c]  = discard_q[c];
       queued_view[c]   = queued_q[c];
       hold_view[c]     = hold_q[c];
       inflight_view[c] = inflight_i[c];
@@ -236,23 +235,26 @@ module mpsn_wlock_sched
 
   // A response is registered as it arrives and matched in the next cycle,
   // together with the transfer of the cycle it arrived in, which it cannot
-  // answer
-  logic                rsp_valid_q;
-  adc_tag_t            rsp_tag_q;
-  logic     [AdcW-1:0] rsp_data_q;
-  logic                rsp_error_q;
-  logic                moved_valid_q;
-  chan_t               moved_chan_q;
+  // answer. Both channels are registered decoded, so the match starts from
+  // one-hot vectors.
+  logic                       rsp_valid_q;
+  logic     [NumChannels-1:0] rsp_select_q;
+  adc_tag_t                   rsp_tag_q;
+  logic     [       AdcW-1:0] rsp_data_q;
+  logic                       rsp_error_q;
+  logic     [NumChannels-1:0] moved_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q   <= 1'b0;
-      moved_valid_q <= 1'b0;
-      moved_chan_q  <= '0;
+      rsp_valid_q  <= 1'b0;
+      rsp_select_q <= '0;
+      moved_q      <= '0;
     end else begin
-      rsp_valid_q   <= adc_rsp_valid_i;
-      moved_valid_q <= transfer;
-      moved_chan_q  <= req_chan_q;
+      rsp_valid_q <= adc_rsp_valid_i;
+      for (int c = 0; c < NumChannels; c++) begin
+        rsp_select_q[c] <= adc_rsp_valid_i && (adc_rsp_tag_i[TagW-1:CountTagW] == ChanW'(c));
+        moved_q[c]      <= transfer && (req_chan_q == ChanW'(c));
+      end
     end
   end
 
@@ -264,19 +266,38 @@ module mpsn_wlock_sched
     end
   end
 
-  chan_t      rsp_chan;
-  req_count_t rsp_count;
-  logic       rsp_match;
-  logic       rsp_discard;
+  chan_t                        rsp_chan;
+  req_count_t                   rsp_count;
+  logic                         rsp_match;
+  logic                         rsp_discard;
+  logic       [NumChannels-1:0] rsp_open;
+  logic       [NumChannels-1:0] rsp_hit;
+  req_count_t                   open_count;
+  logic                         count_match;
+  logic       [NumChannels-1:0] cmd_select;
+  logic       [NumChannels-1:0] discard_now;
 
-  assign rsp_chan = rsp_tag_q[TagW-1:CountTagW];
+  assign rsp_chan  = rsp_tag_q[TagW-1:CountTagW];
   assign rsp_count = rsp_tag_q[CountTagW-1:0];
 
-  assign rsp_match = rsp_valid_q && out_view[rsp_chan] && sent_view[rsp_chan]
-                  && (count_view[rsp_chan] == rsp_count)
-                  && !(moved_valid_q && (moved_chan_q == rsp_chan));
-  // A command entering in the cycle that ends the request still discards it
-  assign rsp_discard = discard_view[rsp_chan] || (cmd_admit_i && (cmd_chan_i == rsp_chan));
+  // Per-channel match, with the count of the selected channel compared once
+  always_comb begin
+    open_count = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      cmd_select[c]  = cmd_chan_i == ChanW'(c);
+      discard_now[c] = discard_q[c] || (cmd_admit_i && cmd_select[c]);
+      rsp_open[c]    = rsp_select_q[c] && out_q[c] && sent_q[c] && !moved_q[c];
+      open_count     = open_count | (rsp_select_q[c] ? count_q[c] : '0);
+    end
+  end
+
+  assign count_match = open_count == rsp_count;
+  assign rsp_hit     = count_match ? rsp_open : '0;
+  assign rsp_match   = count_match && |rsp_open;
+
+  // A command entering in the cycle that ends the request still discards it.
+  // cmd_admit_i settles late, so it enters last.
+  assign rsp_discard = |(rsp_select_q & discard_q) || (cmd_admit_i && |(rsp_select_q & cmd_select));
 
   // ===========================================================================
   // Timeouts
@@ -285,11 +306,17 @@ module mpsn_wlock_sched
   // With one timeout for all requests and one transfer a cycle, two requests
   // expire together only after ADC_TIMEOUT changed between their transfers.
   // The lowest channel then goes first and the other a cycle later.
-  logic  [NumChannels-1:0] expired;
+  logic  [NumChannels-1:0] timed_out;
+  logic  [NumChannels-1:0] due_first;
+  logic  [NumChannels-1:0] due_second;
+  logic                    first_answered;
   logic  [NumChannels-1:0] expired_first;
   logic                    tmo_fire;
   chan_t                   tmo_chan;
   logic                    tmo_discard;
+  logic                    tmo_marked;
+  logic                    tmo_commanded;
+  logic                    tmo_hold;
 
   // Bit c of the result is set when any bit below c is set
   function automatic logic [NumChannels-1:0] lower_set(logic [NumChannels-1:0] bits);
@@ -301,31 +328,58 @@ module mpsn_wlock_sched
     return spread;
   endfunction
 
+  // Bit c of the result is set when two or more bits below c are set
+  function automatic logic [NumChannels-1:0] lower_two(logic [NumChannels-1:0] bits);
+    logic [NumChannels-1:0] one;
+    logic [NumChannels-1:0] two;
+    one = NumChannels'({bits, 1'b0});
+    two = '0;
+    for (int span = 1; span < NumChannels; span *= 2) begin
+      two = two | (two << span) | (one & (one << span));
+      one = one | (one << span);
+    end
+    return two;
+  endfunction
+
+  // Number of the set bit of a one-hot vector, zero when none is set
+  function automatic chan_t chan_of(logic [NumChannels-1:0] bits);
+    chan_t chan;
+    chan = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      chan = chan | (bits[c] ? ChanW'(c) : '0);
+    end
+    return chan;
+  endfunction
+
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      expired[c] = out_q[c] && sent_q[c] && (timer_q[c] == '0)
-                && !(rsp_match && (rsp_chan == ChanW'(c)));
+      timed_out[c] = out_q[c] && sent_q[c] && timer_last_q[c];
     end
   end
 
-  assign expired_first = expired & ~lower_set(expired);
-  assign tmo_fire      = |expired;
+  // The response of the cycle ends at most one request, and a timed-out
+  // request it ends does not time out. The two lowest timed-out channels are
+  // found from registers alone, so the late match only selects between them.
+  assign due_first      = timed_out & ~lower_set(timed_out);
+  assign due_second     = timed_out & lower_set(timed_out) & ~lower_two(timed_out);
+  assign first_answered = count_match && |(rsp_open & due_first);
 
-  always_comb begin
-    tmo_chan = '0;
-    for (int c = 0; c < NumChannels; c++) begin
-      tmo_chan = tmo_chan | (expired_first[c] ? ChanW'(c) : '0);
-    end
-  end
-
-  assign tmo_discard = |(expired_first & discard_q) || (cmd_admit_i && (cmd_chan_i == tmo_chan));
+  assign expired_first  = first_answered ? due_second : due_first;
+  assign tmo_fire       = first_answered ? |due_second : |due_first;
+  assign tmo_chan       = first_answered ? chan_of(due_second) : chan_of(due_first);
+  assign tmo_marked     = first_answered ? |(due_second & discard_q) : |(due_first & discard_q);
+  assign tmo_commanded  = first_answered ? |(due_second & cmd_select) : |(due_first & cmd_select);
+  assign tmo_discard    = tmo_marked || (cmd_admit_i && tmo_commanded);
+  assign tmo_hold       = first_answered ? |(due_second & hold_q) : |(due_first & hold_q);
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumChannels; c++) begin
       if (transfer && (req_chan_q == ChanW'(c))) begin
-        timer_q[c] <= (adc_timeout_i == '0) ? '0 : adc_timeout_i - TimeoutW'(1);
+        timer_q[c]      <= (adc_timeout_i == '0) ? '0 : adc_timeout_i - TimeoutW'(1);
+        timer_last_q[c] <= adc_timeout_i <= TimeoutW'(1);
       end else if (timer_q[c] != '0) begin
-        timer_q[c] <= timer_q[c] - TimeoutW'(1);
+        timer_q[c]      <= timer_q[c] - TimeoutW'(1);
+        timer_last_q[c] <= timer_q[c] == TimeoutW'(1);
       end
     end
   end
@@ -352,7 +406,7 @@ module mpsn_wlock_sched
       count_q   <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
-        if ((rsp_match && (rsp_chan == ChanW'(c))) || expired_first[c]) begin
+        if (rsp_hit[c] || expired_first[c]) begin
           out_q[c]     <= 1'b0;
           sent_q[c]    <= 1'b0;
           discard_q[c] <= 1'b0;
@@ -377,7 +431,7 @@ module mpsn_wlock_sched
           class_q[c] <= wb_class_i;
         end
 
-        if ((push_rsp && (rsp_chan == ChanW'(c))) || (push_tmo && (tmo_chan == ChanW'(c)))
+        if (((rsp_hit[c] || expired_first[c]) && !discard_now[c])
             || (issue_tick && (slot_q == ChanW'(c)))) begin
           queued_q[c] <= 1'b1;
         end else if (ev_pop && (ev_o.chan == ChanW'(c))) begin
@@ -424,7 +478,7 @@ module mpsn_wlock_sched
     tmo_event                  = '0;
     tmo_event.kind             = OpMissing;
     tmo_event.chan             = tmo_chan;
-    tmo_event.hold             = |(expired_first & hold_q);
+    tmo_event.hold             = tmo_hold;
 
     tick_event                 = '0;
     tick_event.kind            = OpTick;
@@ -433,39 +487,78 @@ module mpsn_wlock_sched
     tick_event.grant           = grant;
   end
 
-  event_t              body_q       [BodyDepth];
-  logic   [  PtrW-1:0] wr_ptr_q;
-  logic   [  PtrW-1:0] rd_ptr_q;
-  logic   [LevelW-1:0] level_q;
-  logic                head_valid_q;
-  event_t              head_q;
+  event_t                 body_q       [BodyDepth];
+  logic   [     PtrW-1:0] wr_ptr_q;
+  logic   [     PtrW-1:0] rd_ptr_q;
+  // Entries in the body, one-hot
+  logic   [  BodyDepth:0] level_hot_q;
+  logic                   head_valid_q;
+  event_t                 head_q;
 
-  logic   [LevelW-1:0] push_count;
-  logic   [  PtrW-1:0] push_span;
-  logic   [  PtrW-1:0] tmo_slot;
-  logic   [  PtrW-1:0] tick_slot;
-  logic                head_free;
-  logic                head_load;
-  event_t              first_push;
+  logic   [LateCases-1:0] late_case;
+  logic   [     PtrW-1:0] wr_ptr_after [LateCases];
+  logic   [LateCases-1:0] level_load;
+  logic   [  BodyDepth:0] level_after  [LateCases];
+  logic   [     PtrW-1:0] wr_ptr_next;
+  logic   [  BodyDepth:0] level_next;
+  logic                   body_empty;
+  logic   [MaxPushes-1:0] row_free;
+  logic   [BodyDepth-1:0] push_row     [MaxPushes];
+  event_t                 first_push;
+  event_t                 second_push;
+  logic                   head_free;
+  logic                   head_load;
 
-  assign push_count = (push_rsp ? LevelW'(1) : '0) + (push_tmo ? LevelW'(1) : '0)
-                    + (issue_tick ? LevelW'(1) : '0);
-  assign push_span = push_count[PtrW-1:0];
-  assign tmo_slot = wr_ptr_q + (push_rsp ? PtrW'(1) : '0);
-  assign tick_slot = tmo_slot + (push_tmo ? PtrW'(1) : '0);
+  assign ev_pop     = head_valid_q && ev_ready_i;
+  assign head_free  = !head_valid_q || ev_ready_i;
+  assign body_empty = level_hot_q[0];
 
-  assign ev_pop = head_valid_q && ev_ready_i;
-  assign head_free = !head_valid_q || ev_ready_i;
-  assign head_load = head_free && ((level_q != '0) || (push_count != '0));
-  assign first_push = push_rsp ? rsp_event : (push_tmo ? tmo_event : tick_event);
+  // The response and timeout pushes settle last in the cycle. The pointer and
+  // level are formed ahead for none, one and both of them, and the pushes
+  // only pick one at the end. The level is kept one-hot, so that its update
+  // is a shift and synthesis builds no adder behind the pushes.
+  assign late_case  = {push_rsp && push_tmo, push_rsp ^ push_tmo, !push_rsp && !push_tmo};
+
+  always_comb begin
+    wr_ptr_next = '0;
+    level_next  = '0;
+    for (int k = 0; k < LateCases; k++) begin
+      wr_ptr_after[k] = wr_ptr_q + PtrW'(k) + (issue_tick ? PtrW'(1) : '0);
+      level_load[k]   = head_free && (!body_empty || issue_tick || (k != 0));
+      level_after[k]  = issue_tick ? level_hot_q << (k + 1) : level_hot_q << k;
+      if (level_load[k]) begin
+        level_after[k] = level_after[k] >> 1;
+      end
+      wr_ptr_next = wr_ptr_next | (late_case[k] ? wr_ptr_after[k] : '0);
+      level_next  = level_next | (late_case[k] ? level_after[k] : '0);
+    end
+  end
+
+  // Body rows
+  // The pushes of a cycle go to consecutive rows from wr_ptr_q. Every free
+  // row of those three takes the push it would get, whether or not that push
+  // happens, so the late pushes select data and enable no write. A free row
+  // holds no event, so what it takes is never read.
+  always_comb begin
+    for (int k = 0; k < MaxPushes; k++) begin
+      row_free[k] = (level_hot_q >> (BodyDepth - k)) == '0;
+      for (int i = 0; i < BodyDepth; i++) begin
+        push_row[k][i] = row_free[k] && ((wr_ptr_q + PtrW'(k)) == PtrW'(i));
+      end
+    end
+  end
+
+  assign first_push  = push_rsp ? rsp_event : (push_tmo ? tmo_event : tick_event);
+  assign second_push = late_case[2] ? tmo_event : tick_event;
+  assign head_load   = head_free && (!body_empty || push_rsp || push_tmo || issue_tick);
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < BodyDepth; i++) begin
-      if (push_rsp && (wr_ptr_q == PtrW'(i))) begin
-        body_q[i] <= rsp_event;
-      end else if (push_tmo && (tmo_slot == PtrW'(i))) begin
-        body_q[i] <= tmo_event;
-      end else if (issue_tick && (tick_slot == PtrW'(i))) begin
+      if (push_row[0][i]) begin
+        body_q[i] <= first_push;
+      end else if (push_row[1][i]) begin
+        body_q[i] <= second_push;
+      end else if (push_row[2][i]) begin
         body_q[i] <= tick_event;
       end
     end
@@ -475,21 +568,18 @@ module mpsn_wlock_sched
     if (!rst_ni) begin
       wr_ptr_q     <= '0;
       rd_ptr_q     <= '0;
-      level_q      <= '0;
+      level_hot_q  <= (BodyDepth + 1)'(1);
       head_valid_q <= 1'b0;
       head_q       <= '0;
     end else begin
-      wr_ptr_q <= wr_ptr_q + push_span;
+      wr_ptr_q    <= wr_ptr_next;
+      level_hot_q <= level_next;
       if (head_load) begin
         rd_ptr_q     <= rd_ptr_q + PtrW'(1);
-        level_q      <= level_q + push_count - LevelW'(1);
         head_valid_q <= 1'b1;
-        head_q       <= (level_q != '0) ? body_q[rd_ptr_q] : first_push;
-      end else begin
-        level_q <= level_q + push_count;
-        if (head_free) begin
-          head_valid_q <= 1'b0;
-        end
+        head_q       <= body_empty ? first_push : body_q[rd_ptr_q];
+      end else if (head_free) begin
+        head_valid_q <= 1'b0;
       end
     end
   end
@@ -504,24 +594,30 @@ module mpsn_wlock_sched
   // Two discarded requests can end in one cycle, by a response and by a
   // timeout. The second count is then given a cycle later.
   logic         [OwedW-1:0] owed_q;
-  logic         [OwedW-1:0] owed_total;
+  logic                     owed_rsp;
+  logic                     owed_tmo;
   sched_count_t             counts_q;
 
-  assign owed_total = owed_q + OwedW'(rsp_match && rsp_discard) + OwedW'(tmo_fire && tmo_discard);
+  assign owed_rsp = rsp_match && rsp_discard;
+  assign owed_tmo = tmo_fire && tmo_discard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q   <= '0;
       counts_q <= '0;
     end else begin
-      owed_q             <= (owed_total == '0) ? '0 : owed_total - OwedW'(1);
+      if (owed_rsp && owed_tmo) begin
+        owed_q <= owed_q + OwedW'(1);
+      end else if (!owed_rsp && !owed_tmo && (owed_q != '0)) begin
+        owed_q <= owed_q - OwedW'(1);
+      end
       counts_q.dropped   <= rsp_valid_q && !rsp_match;
       counts_q.flagged   <= push_rsp && rsp_error_q;
       counts_q.timeout   <= push_tmo;
       counts_q.skip_dac  <= skip_dac;
       counts_q.skip_busy <= skip_busy;
       counts_q.skip_port <= skip_port;
-      counts_q.discarded <= owed_total != '0;
+      counts_q.discarded <= owed_rsp || owed_tmo || (owed_q != '0);
     end
   end
 
@@ -532,8 +628,20 @@ module mpsn_wlock_sched
   // ===========================================================================
 
   logic [EventCountW-1:0] ev_total;
+  logic [     LevelW-1:0] level;
+  logic [NumChannels-1:0] timer_zero;
 
-  assign ev_total = EventCountW'(level_q) + EventCountW'(head_valid_q);
+  always_comb begin
+    level = '0;
+    for (int n = 0; n <= BodyDepth; n++) begin
+      level = level | (level_hot_q[n] ? LevelW'(n) : '0);
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      timer_zero[c] = timer_q[c] == '0;
+    end
+  end
+
+  assign ev_total = EventCountW'(level) + EventCountW'(head_valid_q);
 
   `MPSN_ASSERT_INIT(c_channels, (NumChannels >= 1) && (NumChannels <= MaxChannels))
   `MPSN_ASSERT_INIT(c_adc_width, (AdcW >= 10) && (AdcW <= SampleW))
@@ -561,7 +669,9 @@ module mpsn_wlock_sched
   `MPSN_ASSERT(a_open_not_queued, (out_q & queued_q) == '0, clk_i, rst_ni)
   `MPSN_ASSERT(a_fifo_bound, ev_total <= EventCountW'(NumChannels), clk_i, rst_ni)
   `MPSN_ASSERT(a_fifo_queued, EventCountW'($countones(queued_q)) == ev_total, clk_i, rst_ni)
-  `MPSN_ASSERT(a_head_first, (level_q != '0) |-> head_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_level_onehot, $onehot(level_hot_q), clk_i, rst_ni)
+  `MPSN_ASSERT(a_timer_last, ((timer_last_q ^ timer_zero) & sent_q) == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_head_first, !body_empty |-> head_valid_q, clk_i, rst_ni)
   `MPSN_ASSERT(a_owed_bound, owed_q <= OwedW'(NumChannels), clk_i, rst_ni)
 
   // Interface rules of the neighbours
