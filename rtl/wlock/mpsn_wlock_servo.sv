@@ -21,8 +21,6 @@ module mpsn_wlock_servo
   localparam int unsigned BoundW = CodeW + 2;
   localparam int unsigned ProductW = 2 * ErrorW;
   localparam int unsigned SumW = IntegW + 1;
-  localparam int unsigned LevelW = SumW - IntegFracW;
-  localparam int unsigned AskW = SumW + 1;
 
   localparam logic signed [ErrWideW-1:0] ErrorMax = ErrWideW'(2 ** (ErrorW - 1) - 1);
   localparam logic signed [ErrWideW-1:0] ErrorMin = -ErrWideW'(2 ** (ErrorW - 1));
@@ -115,6 +113,13 @@ module mpsn_wlock_servo
   assign proportional_product = s1_kp_q * s1_error_q;
   assign error_abs            = s1_error_q[ErrorW-1] ? -{1'b1, s1_error_q} : {1'b0, s1_error_q};
 
+  // Window bounds less the integrator
+  logic signed [SumW-1:0] integ_low_gap;
+  logic signed [SumW-1:0] integ_high_gap;
+
+  assign integ_low_gap  = $signed({3'b000, s1_low_q, {IntegFracW{1'b0}}}) - SumW'(s1_integ_q);
+  assign integ_high_gap = $signed({3'b000, s1_high_q, {IntegFracW{1'b0}}}) - SumW'(s1_integ_q);
+
   logic signed [  ErrorW-1:0] s2_error_q;
   logic        [    ErrorW:0] s2_error_abs_q;
   sample_t                    s2_power_q;
@@ -124,6 +129,8 @@ module mpsn_wlock_servo
   logic signed [  BoundW-1:0] s2_floor_q;
   logic        [     CodeW:0] s2_ceiling_q;
   logic signed [  IntegW-1:0] s2_integ_q;
+  logic signed [    SumW-1:0] s2_integ_low_gap_q;
+  logic signed [    SumW-1:0] s2_integ_high_gap_q;
   logic signed [ProductW-1:0] s2_integral_q;
   logic        [         4:0] s2_ki_shift_q;
   logic signed [ProductW-1:0] s2_proportional_q;
@@ -131,19 +138,21 @@ module mpsn_wlock_servo
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      s2_error_q        <= s1_error_q;
-      s2_error_abs_q    <= error_abs;
-      s2_power_q        <= s1_power_q;
-      s2_low_q          <= s1_low_q;
-      s2_high_q         <= s1_high_q;
-      s2_empty_q        <= s1_empty_q;
-      s2_floor_q        <= s1_floor_q;
-      s2_ceiling_q      <= s1_ceiling_q;
-      s2_integ_q        <= s1_integ_q;
-      s2_integral_q     <= integral_product;
-      s2_ki_shift_q     <= s1_ki_shift_q;
-      s2_proportional_q <= proportional_product;
-      s2_kp_shift_q     <= s1_kp_shift_q;
+      s2_error_q          <= s1_error_q;
+      s2_error_abs_q      <= error_abs;
+      s2_power_q          <= s1_power_q;
+      s2_low_q            <= s1_low_q;
+      s2_high_q           <= s1_high_q;
+      s2_empty_q          <= s1_empty_q;
+      s2_floor_q          <= s1_floor_q;
+      s2_ceiling_q        <= s1_ceiling_q;
+      s2_integ_q          <= s1_integ_q;
+      s2_integ_low_gap_q  <= integ_low_gap;
+      s2_integ_high_gap_q <= integ_high_gap;
+      s2_integral_q       <= integral_product;
+      s2_ki_shift_q       <= s1_ki_shift_q;
+      s2_proportional_q   <= proportional_product;
+      s2_kp_shift_q       <= s1_kp_shift_q;
     end
   end
 
@@ -156,6 +165,8 @@ module mpsn_wlock_servo
   logic signed [    SumW-1:0] integ_sum;
   logic signed [    SumW-1:0] integ_low;
   logic signed [    SumW-1:0] integ_high;
+  logic                       integ_under;
+  logic                       integ_over;
   logic signed [  IntegW-1:0] integ_next;
 
   assign integral_term     = s2_integral_q >>> s2_ki_shift_q;
@@ -164,17 +175,33 @@ module mpsn_wlock_servo
   assign integ_low         = $signed({3'b000, s2_low_q, {IntegFracW{1'b0}}});
   assign integ_high        = $signed({3'b000, s2_high_q, {IntegFracW{1'b0}}});
 
-  // The window lies inside the 34-bit range, so clamping the wide sum gives
-  // the same integrator as saturating it first.
+  // The term is compared with the bounds less the integrator, so the compare
+  // runs beside the add instead of after it. The window lies inside the
+  // 34-bit range, so clamping the wide sum gives the same integrator as
+  // saturating it first.
+  assign integ_under       = SumW'(integral_term) < s2_integ_low_gap_q;
+  assign integ_over        = SumW'(integral_term) > s2_integ_high_gap_q;
+
   always_comb begin
-    if (integ_sum < integ_low) begin
+    if (integ_under) begin
       integ_next = integ_low[IntegW-1:0];
-    end else if (integ_sum > integ_high) begin
+    end else if (integ_over) begin
       integ_next = integ_high[IntegW-1:0];
     end else begin
       integ_next = integ_sum[IntegW-1:0];
     end
   end
+
+  // Target bounds less the proportional term. The target exceeds hi only
+  // once the sum reaches (hi + 1) x 2^16, so the top bound has all fraction
+  // bits set.
+  logic signed [SumW-1:0] target_top;
+  logic signed [SumW-1:0] target_low_gap;
+  logic signed [SumW-1:0] target_high_gap;
+
+  assign target_top      = $signed({3'b000, s2_high_q, {IntegFracW{1'b1}}});
+  assign target_low_gap  = integ_low - SumW'(proportional_term);
+  assign target_high_gap = target_top - SumW'(proportional_term);
 
   logic signed [  ErrorW-1:0] s3_error_q;
   logic        [    ErrorW:0] s3_error_abs_q;
@@ -187,20 +214,24 @@ module mpsn_wlock_servo
   logic signed [  IntegW-1:0] s3_integ_q;
   logic signed [    SumW-1:0] s3_integ_sum_q;
   logic signed [ProductW-1:0] s3_proportional_q;
+  logic signed [    SumW-1:0] s3_target_low_gap_q;
+  logic signed [    SumW-1:0] s3_target_high_gap_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      s3_error_q        <= s2_error_q;
-      s3_error_abs_q    <= s2_error_abs_q;
-      s3_power_q        <= s2_power_q;
-      s3_low_q          <= s2_low_q;
-      s3_high_q         <= s2_high_q;
-      s3_empty_q        <= s2_empty_q;
-      s3_floor_q        <= s2_floor_q;
-      s3_ceiling_q      <= s2_ceiling_q;
-      s3_integ_q        <= integ_next;
-      s3_integ_sum_q    <= integ_sum;
-      s3_proportional_q <= proportional_term;
+      s3_error_q           <= s2_error_q;
+      s3_error_abs_q       <= s2_error_abs_q;
+      s3_power_q           <= s2_power_q;
+      s3_low_q             <= s2_low_q;
+      s3_high_q            <= s2_high_q;
+      s3_empty_q           <= s2_empty_q;
+      s3_floor_q           <= s2_floor_q;
+      s3_ceiling_q         <= s2_ceiling_q;
+      s3_integ_q           <= integ_next;
+      s3_integ_sum_q       <= integ_sum;
+      s3_proportional_q    <= proportional_term;
+      s3_target_low_gap_q  <= target_low_gap;
+      s3_target_high_gap_q <= target_high_gap;
     end
   end
 
@@ -209,32 +240,29 @@ module mpsn_wlock_servo
   // ===========================================================================
 
   // With the integrator inside the window, the sum with the proportional
-  // term cannot leave the 34-bit range, so it needs no saturation.
-  logic signed [LevelW-1:0] target_level;
-  code_t                    target;
-  logic                     target_rail;
-  code_t                    bias_next;
+  // term cannot leave the 34-bit range, so it needs no saturation. The window
+  // compares run beside the add, against the gaps of stage 3.
+  code_t target_level;
+  code_t target;
+  logic  target_rail;
+  code_t bias_next;
 
-  assign target_level = LevelW'((SumW'(s3_integ_q) + SumW'(s3_proportional_q)) >>> IntegFracW);
+  assign target_level = CodeW'((SumW'(s3_integ_q) + SumW'(s3_proportional_q)) >>> IntegFracW);
 
   always_comb begin
-    if (target_level < $signed({3'b000, s3_low_q})) begin
+    if (SumW'(s3_integ_q) < s3_target_low_gap_q) begin
       target = s3_low_q;
-    end else if (target_level > $signed({3'b000, s3_high_q})) begin
+    end else if (SumW'(s3_integ_q) > s3_target_high_gap_q) begin
       target = s3_high_q;
     end else begin
-      target = target_level[CodeW-1:0];
+      target = target_level;
     end
   end
 
   // Rail tests the code the servo asks for before the anti-windup clamp, so
   // a resonance just inside the window edge does not count as rail. The sum
   // needs no saturation, because saturating it keeps it outside the window.
-  logic signed [AskW-IntegFracW-1:0] asked_level;
-
-  assign asked_level = (AskW-IntegFracW)'((AskW'(s3_integ_sum_q) + AskW'(s3_proportional_q)) >>> IntegFracW);
-  assign target_rail = (asked_level < $signed({4'b0000, s3_low_q})) ||
-                       (asked_level > $signed({4'b0000, s3_high_q}));
+  assign target_rail = (s3_integ_sum_q < s3_target_low_gap_q) || (s3_integ_sum_q > s3_target_high_gap_q);
 
   always_comb begin
     if ($signed({2'b00, target}) < s3_floor_q) begin
