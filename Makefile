@@ -202,7 +202,7 @@ PNR_UNIT_TARGETS   := $(addprefix pnr-unit-,$(PNR_UNITS))
 
 # Every unit, the equivalence of each routed netlist and the netlist tests.
 # Run with -k to see every result when one fails.
-pnr: $(PNR_UNIT_TARGETS) pnr-gl-mpsn_node pnr-gl-routed-mpsn_node
+pnr: $(PNR_UNIT_TARGETS) pnr-gl-mpsn_node pnr-gl-routed-mpsn_node gl-wlock
 	@for unit in $(PNR_UNITS); do \
 	  echo "== $$unit"; \
 	  cat $(call pnr_reports,$$unit)/signoff.rpt; \
