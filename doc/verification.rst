@@ -110,106 +110,106 @@ the first three are named.
      - Hit by
    * - ``c_rule1_sync_pending``
      - rule 1, sync op answered PENDING while the host's entry is occupied
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_stall`` and more
+     - ``node_m7_sync_pending``
    * - ``c_rule1_sync_ok``
      - rule 1, sync op answered FINAL OK with the record
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
+     - ``tb_reset_core``, ``tb_rmw_race``, ``tb_seq_sweep`` and more
    * - ``c_rule2_pending``
      - rule 2, request already queued, PENDING
-     - ``tb_late_response``, ``tb_stall``, ``tb_latency_codes`` and more
+     - ``tb_tap_reset_held``, ``node_records``, ``node_bridge``
    * - ``c_rule3_no_record``
      - rule 3, retry without a record, NO_RECORD
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_faultlog_causes`` and more
+     - ``tb_faultlog_causes``, ``node_records``
    * - ``c_rule4_replay``
      - rule 4, retry answered from the cached response
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_errors`` and more
+     - ``tb_m6_refusal``, ``tb_integrity_replay``, ``node_convert`` and more
    * - ``c_rule5_local``
      - rule 5, node-local register
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
+     - ``tb_reset_core``, ``tb_seq_sweep``, ``tb_m2_bcast_reset`` and more
    * - ``c_rule6_busy``
      - rule 6, entry holds another request, BUSY
-     - ``node_smoke_1``, ``node_smoke_2``, ``node_records`` and more
+     - ``node_records``, ``node_reset``, ``node_m5_done_seq`` and more
    * - ``c_rule7_inst_reset``
      - rule 7, instrument domain in reset
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_reset_inst`` and more
+     - ``tb_faultlog_causes``, ``tb_faultlog_overflow``, ``node_records`` and more
    * - ``c_rule8_stalled``
      - rule 8, bridge stalled
-     - ``tb_m6_refusal``, ``tb_latency_refused``, ``node_bridge`` and more
+     - ``tb_m6_refusal``, ``node_bridge``, ``node_m6_refusal_cached``
    * - ``c_rule9_queue``
      - rule 9, request queued
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
+     - ``tb_reset_core``, ``tb_rmw_race``, ``tb_seq_sweep`` and more
    * - ``c_bcast_rule1_no_record``
      - rule 1, retry without a broadcast record, NO_RECORD acknowledgement
      - ``tb_m2_bcast_reset``, ``node_bcast``
    * - ``c_bcast_rule2_ack_again``
      - rule 2, record applied, acknowledgement inserted again
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_bcast_silent`` and more
+     - ``tb_m2_bcast_reset``, ``tb_faultlog_causes``, ``node_bcast``
    * - ``c_bcast_rule3_apply``
      - rule 3, member with a free entry queues or applies the write
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
+     - ``tb_m2_bcast_reset``, ``tb_faultlog_causes``, ``tb_release_noseq`` and more
    * - ``c_bcast_rule3_member_busy``
      - rule 3, member with a busy entry records s as not applied
-     - ``tb_bcast_silent``, ``tb_faultlog_causes``, ``tb_latency_deadline``
+     - ``tb_faultlog_causes``
    * - ``c_cpl_ok``
      - code 0, OK
-     - ``tb_directed``, ``tb_random``, ``tb_errors`` and more
+     - ``tb_reset_core``, ``tb_rmw_race``, ``tb_seq_sweep`` and more
    * - ``c_cpl_conflict``
      - code 1, CONFLICT
-     - ``tb_rmw_race``, ``tb_tap_rmw``, ``tb_latency_codes``
+     - ``tb_rmw_race``
    * - ``c_cpl_timeout``
      - code 2, TIMEOUT
-     - ``tb_late_response``, ``tb_stall``, ``tb_ring_down_isolation`` and more
+     - ``tb_ring_down_isolation``, ``tb_sync_after_timeout``, ``tb_faultlog_causes`` and more
    * - ``c_cpl_not_sent``
      - code 3, NOT_SENT
-     - ``tb_faultlog_causes``, ``tb_latency_deadline``, ``tb_not_sent_ring_down``
+     - ``tb_faultlog_causes``, ``tb_not_sent_ring_down``
    * - ``c_cpl_busy``
      - code 4, BUSY
-     - ``tb_m6_refusal``, ``tb_latency_refused``
+     - ``tb_m6_refusal``
    * - ``c_cpl_bridge_timeout``
      - code 5, BRIDGE_TIMEOUT
-     - ``tb_latency_codes``, ``tb_faultlog_causes``
+     - ``tb_faultlog_causes``
    * - ``c_cpl_inst_reset``
      - code 6, INST_RESET
-     - ``tb_reset_inst``, ``tb_latency_codes``, ``tb_faultlog_causes`` and more
+     - ``tb_faultlog_causes``, ``tb_faultlog_overflow``
    * - ``c_cpl_no_record``
      - code 7, NO_RECORD
-     - ``tb_faultlog_causes``, ``tb_latency_refused``
+     - ``tb_faultlog_causes``
    * - ``c_cpl_bad_reg``
      - code 8, BAD_REG
-     - ``tb_directed``, ``tb_latency_codes``, ``tb_gap_node_counters`` and more
+     - ``ring_ops_1``
    * - ``c_cpl_reserved``
      - code 9, RESERVED
-     - ``tb_tap_reset``, ``tb_reserve_vs_admitted``, ``ring_ops_1`` and more
+     - ``tb_reserve_vs_admitted``, ``ring_ops_1``, ``ring_bcast_1`` and more
    * - ``c_cpl_node_failed``
      - code 10, NODE_FAILED
-     - ``tb_stall``, ``tb_latency_codes``, ``tb_faultlog_causes`` and more
+     - ``tb_faultlog_causes``, ``ring_unserved_1``
    * - ``c_cpl_ring_down``
      - code 11, RING_DOWN
      - ``tb_ring_down_isolation``, ``tb_not_sent_ring_down``
    * - ``c_cpl_poll_timeout``
      - code 12, POLL_TIMEOUT
-     - ``tb_directed``, ``tb_seq_sweep``, ``tb_poll_timeout`` and more
+     - ``tb_seq_sweep``, ``tb_poll_timeout``, ``tb_tap_reset_held`` and more
    * - ``c_cpl_partial``
      - code 13, PARTIAL
-     - ``tb_bcast_silent``, ``tb_m2_bcast_reset``, ``tb_faultlog_causes`` and more
+     - ``tb_m2_bcast_reset``, ``tb_faultlog_causes``, ``ring_bcast_1`` and more
    * - ``c_cpl_unsupported``
      - code 14, UNSUPPORTED
-     - ``tb_directed``, ``tb_tap_ops``, ``tb_release_nobcast`` and more
+     - ``tb_release_nobcast``, ``ring_ops_1``
    * - ``c_cpl_core_reset``
      - code 15, CORE_RESET, a handed-over TAP request ended by a core reset (also DR-08)
-     - ``tb_tap_reset``, ``tap_1``, ``tap_2``
+     - ``tap_1``, ``tap_2``
    * - ``c_reset_core_mid_traffic``
      - core reset while requests are held in the controller, TAP reset high
-     - ``tb_reset_core``, ``tb_tap_reset``, ``tb_m1_core_reset`` and more
+     - ``tb_reset_core``
    * - ``c_reset_core_access_after``
      - APB access within two cycles of the release of that reset
-     - ``tb_reset_core``, ``tb_tap_reset``, ``tb_m1_core_reset`` and more
+     - ``tb_reset_core``
    * - ``c_reset_node_mid_traffic``
      - node ring-side reset while a request is queued or being decided, instrument reset high
-     - ``tb_faultlog_causes``, ``tb_release_reset_first``, ``tb_latency_refused`` and more
+     - ``tb_faultlog_causes``, ``node_reset``, ``node_counters``
    * - ``c_reset_node_first_request``
      - a request decided within two packet times of the first SYNC after a ring-side reset
-     - ``tb_reset_node``, ``tb_release_reset_first``, ``node_delin``
+     - ``node_delin``
    * - ``c_reset_inst_mid_traffic``
      - instrument reset while an access is queued, ring side out of reset
      - ``node_reset``, ``node_inst_reset_sweep``
@@ -224,67 +224,67 @@ the first three are named.
      - ``tb_tap_reset_held``
    * - ``c_node_lock_move``
      - lock move at a node (also DR-12)
-     - ``tb_delin``, ``tb_m1_core_reset``, ``node_false_phase`` and more
+     - ``node_false_phase``, ``node_lock_move``
    * - ``c_node_sync_loss``
      - loss of SYNC at a node
-     - ``tb_delin``, ``tb_reset_core``, ``tb_stall`` and more
+     - ``tb_reset_core``, ``tb_ctrl_reset_stale_record``, ``tb_ring_down_isolation`` and more
    * - ``c_rx_lock_move``
      - lock move at the controller receiver (also DR-12)
-     - ``tb_delin``, ``txrx_false_phase``, ``ring_m8_send_at_end``
+     - ``txrx_false_phase``, ``ring_m8_send_at_end``
    * - ``c_rx_sync_loss``
      - loss of SYNC at the controller receiver
-     - ``tb_delin``, ``tb_stall``, ``tb_ring_down_isolation`` and more
+     - ``tb_ring_down_isolation``, ``tb_faultlog_causes``, ``tb_not_sent_ring_down`` and more
    * - ``c_insert_drain``
      - insertion buffer drained by an idle or PENDING packet
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_directed`` and more
+     - ``tb_reset_core``, ``tb_rmw_race``, ``tb_seq_sweep`` and more
    * - ``c_insert_limit``
      - response dropped at INSERT_LIMIT
-     - ``tb_ring_down_isolation``, ``tb_gap_node_counters``, ``node_insert`` and more
+     - ``tb_ring_down_isolation``, ``node_insert``, ``node_counters``
    * - ``c_bridge_abort_before_raise``
      - abort confirmed before the access is raised
-     - ``bridge_random_1``, ``bridge_random_2``, ``tb_bcast_silent`` and more
+     - ``bridge_random_1``, ``bridge_random_2``, ``tb_faultlog_causes`` and more
    * - ``c_bridge_abort_after_raise``
      - abort pending while a raised read or write is acknowledged
-     - ``bridge_random_1``, ``bridge_random_2``, ``tb_tap_reset`` and more
+     - ``bridge_random_1``, ``bridge_random_2``, ``tb_m6_refusal`` and more
    * - ``c_bridge_abort_in_cas``
      - abort pending while a compare-and-write goes on from its read to its write
      - ``bridge_random_1``, ``bridge_random_2``
    * - ``c_mark_bad_hec``
      - bad HEC of a converted request
-     - ``tb_delin``, ``tb_reset_core``, ``tb_integrity_write`` and more
+     - ``tb_reset_core``, ``tb_integrity_write``, ``tb_integrity_read`` and more
    * - ``c_mark_bad_crc``
      - bad CRC-16 of a converted request (also the request side of DR-22)
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_errors`` and more
+     - ``tb_ctrl_reset_stale_record``, ``tb_sync_after_timeout``, ``tb_integrity_rmw`` and more
    * - ``c_mark_lock_move``
      - lock move or loss of SYNC at the packet's phase between byte 1 and byte 14 of a converted request, whatever the HEC
      - ``node_lock_move``
    * - ``c_fault_several_one_ring``
      - several records of one ring in one cycle
-     - ``tb_faultlog_coincide``, ``ring_fault_meet_1``, ``errlog_1`` and more
+     - ``errlog_1``, ``errlog_2``
    * - ``c_fault_lost_staging_full``
      - record lost to a full staging queue
      - ``errlog_1``, ``errlog_2``
    * - ``c_fault_lost_fifo_full``
      - record lost to a full FIFO
-     - ``tb_faultlog_overflow``, ``tb_release_reset_first``, ``errlog_1`` and more
+     - ``tb_faultlog_overflow``, ``errlog_1``, ``errlog_2``
    * - ``c_late_response``
      - FINAL that reaches its tag in quarantine, after a timeout and retry
-     - ``tb_late_response``, ``tb_seq_sweep``, ``tb_poll_timeout`` and more
+     - ``tb_seq_sweep``, ``tb_poll_timeout``, ``ring_poll_1`` and more
    * - ``c_crc_byte_corrupt``
      - good HEC and a syndrome confined to one check byte
-     - ``tb_errors``, ``tb_crc_corrupt``, ``tb_stall`` and more
+     - ``tb_integrity_replay``, ``txrx_loop_1``, ``txrx_loop_2`` and more
    * - ``c_shared_rmw``
      - two hosts with rmw phases on one register at once
-     - ``tb_tap_rmw``, ``ring_shared_rmw_1``
+     - ``ring_shared_rmw_1``
    * - ``c_resync_others_busy``
      - one ring resynchronizing while the other three have tags in use
-     - ``tb_delin``, ``tb_ring_down_isolation``, ``tb_faultlog_coincide``
+     - ``tb_ring_down_isolation``
    * - ``c_bcast_silent_node``
      - broadcast phase ended at its last deadline, a node never answered
-     - ``tb_bcast_silent``, ``tb_faultlog_causes``, ``tb_latency_deadline`` and more
+     - ``tb_faultlog_causes``, ``ring_bcast_1``, ``ring_reserve_vs_bcast`` and more
    * - ``c_dr01_poll_behind_write``
      - DR-01, poll held while its host has a tag on the node
-     - ``tb_directed``, ``ring_poll_1``, ``ring_poll_after_write``
+     - ``ring_poll_1``, ``ring_poll_after_write``
    * - ``c_dr02_unicast_behind_bcast``
      - DR-02, unicast held behind a broadcast of its host
      - ``ring_bcast_1``
@@ -293,7 +293,7 @@ the first three are named.
      - ``tb_reserve_vs_admitted``
    * - ``c_dr04_window_skip``
      - DR-04, admission from behind the head of the window
-     - ``tb_directed``, ``tb_random``, ``tb_errors`` and more
+     - ``tb_reset_core``, ``tb_rmw_race``, ``tb_seq_sweep`` and more
    * - ``c_dr05_fence_wait``
      - DR-05, fenced sequencer entry waits for earlier completions
      - ``tb_seq_sweep``, ``seq_1``, ``seq_2`` and more
@@ -302,10 +302,10 @@ the first three are named.
      - ``cdc_handshake_random_1``, ``cdc_handshake_random_2``, ``tb_reset_core`` and more
    * - ``c_dr06_src_reset_held``
      - DR-06, source reset while the destination holds a transfer
-     - ``cdc_handshake_random_1``, ``cdc_handshake_random_2``, ``tb_tap_reset`` and more
+     - ``cdc_handshake_random_1``, ``cdc_handshake_random_2``, ``tb_tap_reset_held`` and more
    * - ``c_dr07_sync_finds_record``
      - DR-07, sync op finds a valid record
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_reset_core`` and more
+     - ``tb_reset_core``, ``tb_m2_bcast_reset``, ``tb_ctrl_reset_stale_record`` and more
    * - ``c_dr09_bcast_behind_retry``
      - DR-09, broadcast waits while a retransmitted unicast of its host is in flight
      - ``ring_bcast_after_corrupted_write``
@@ -317,25 +317,25 @@ the first three are named.
      - ``tb_not_sent_ring_down``
    * - ``c_dr13_all_tags_in_use``
      - DR-13, all 16 tags of a ring in use
-     - ``tb_bcast_sync``, ``ring_basic_2``, ``ring_errors_1`` and more
+     - ``ring_basic_2``, ``ring_errors_1``, ``ring_basic_3`` and more
    * - ``c_dr14_addr_mismatch``
      - DR-14, FINAL that matches its tag in every field but the register address
      - ``txrx_loop_1``, ``txrx_loop_2``, ``txrx_hec_escape_1`` and more
    * - ``c_dr15_non_member_record``
      - DR-15, non-member records a broadcast
-     - ``tb_directed``, ``node_bcast``
+     - ``node_bcast``
    * - ``c_dr16_stalled_retry_pending``
      - DR-16, retry of the held request answered PENDING while stalled
-     - ``tb_stall``, ``tb_latency_codes``, ``tb_latency_refused`` and more
+     - ``node_bridge``
    * - ``c_dr17_reserve_behind_bcast``
      - DR-17, reserve waits for another host's broadcast
      - ``ring_bcast_1``, ``ring_reserve_vs_bcast``
    * - ``c_dr18_sync_after_node_reset``
      - DR-18, sync op makes a record valid after a reset cleared it
-     - ``tb_faultlog_causes``, ``tb_release_reset_first``, ``tb_latency_refused`` and more
+     - ``tb_faultlog_causes``, ``node_records``, ``node_reset`` and more
    * - ``c_dr19_false_phase_ready``
      - DR-19, another phase reaches DELTA while the lock sees no bad header
-     - ``tb_release_reset_first``, ``tb_gap_delin``, ``node_lock_move``
+     - ``node_lock_move``
    * - ``c_dr20_cpl_fifo_over_64``
      - DR-20, more than 64 completions held or reserved
      - ``apb_1``, ``apb_2``
@@ -344,25 +344,25 @@ the first three are named.
      - ``apb_1``, ``apb_2``
    * - ``c_m1_request_in_reset_quarantine``
      - M-1, request waiting during the quarantine after a core reset
-     - ``tb_directed``, ``tb_random``, ``tb_errors`` and more
+     - ``tb_reset_core``, ``tb_rmw_race``, ``tb_seq_sweep`` and more
    * - ``c_m2_bad_ack_ends_bcast``
      - M-2, acknowledgement other than OK ends a broadcast
-     - ``tb_m2_bcast_reset``, ``tb_faultlog_causes``, ``tb_latency_deadline`` and more
+     - ``tb_m2_bcast_reset``, ``tb_faultlog_causes``, ``ring_bcast_sync_1``
    * - ``c_m3_retry_other_request``
      - M-3, retry with the record's number but another op or address
-     - ``node_smoke_1``, ``node_smoke_2``, ``node_records`` and more
+     - ``node_records``, ``node_m3_record_match``
    * - ``c_m4_bcast_limit_resync``
      - M-4, 64 broadcasts since the last synchronization
-     - ``tb_bcast_sync``, ``ring_bcast_sync_1``
+     - ``ring_bcast_sync_1``
    * - ``c_m5_completion_after_record_moved``
      - M-5, access completes after its record moved on
-     - ``node_smoke_1``, ``node_smoke_2``, ``node_records`` and more
+     - ``node_records``, ``node_reset``, ``node_m5_done_seq`` and more
    * - ``c_m6_refusal_replayed``
      - M-6, cached BUSY or STALLED replayed
-     - ``node_smoke_1``, ``node_smoke_2``, ``tb_m6_refusal`` and more
+     - ``tb_m6_refusal``, ``node_m5_done_seq``, ``node_m6_refusal_cached``
    * - ``c_m7_sync_drops_waiting``
      - M-7, sync op drops a response waiting for insertion
-     - ``node_smoke_1``, ``node_smoke_2``, ``node_m7_sync_pending``
+     - ``node_m7_sync_pending``
    * - ``c_m8_take_at_final``
      - M-8, transmitter takes a retransmission as the FINAL is accepted
      - ``ring_m8_send_at_end``
@@ -555,6 +555,72 @@ Tests                                       Seeds    Settings
 ``ring_basic_1`` to ``_3``                  1, 2, 3  4, 8 and 6 nodes, 400 requests a host
 ``ring_errors_1`` to ``_3``                 1, 2, 3  8, 3 and 6 nodes, 400 requests a host
 ==========================================  =======  ==========================================
+
+Release 1.1
+===========
+
+Release 1.1 adds the wavelength-lock controller beside the network. The
+network's RTL changes only in the value of its ``ID`` register, which now
+reads 0x4D50_0101, and the controller's ``ID`` register reads 0x574C_0101.
+The results of the release are listed below, each with the make target
+that measured it. The CI figures come from one run of ``.ci/run`` on a clean
+checkout, which took 23 minutes on 8 cores. Figures of the network that its
+1.1 change cannot move, such as throughput and latency, are those of the
+sections above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Check
+     - Network
+     - Wavelength-lock controller
+     - Make target
+   * - CI tests
+     - 148 passed
+     - 55 passed
+     - ``make test``
+   * - Lint and elaboration
+     - 14 builds clean, the common wrappers among them
+     - 4 builds clean
+     - ``make lint``, ``make elab``
+   * - Line and branch coverage
+     - 98.6 % of lines, 97.3 % of branches
+     - 98.5 % of lines, 97.5 % of branches
+     - ``make coverage``
+   * - Cover points
+     - 86 of 86 hit
+     - 129 of 130 hit, 1 waived
+     - ``make coverage``
+   * - Formal proofs
+     - 7 proof tasks and 5 cover tasks pass
+     - 6 proof tasks and 4 cover tasks pass
+     - ``make formal``
+   * - Mutants
+     - 29 of 30 killed, 1 waived
+     - 15 of 15 killed
+     - ``make mutants``
+   * - Synthesis, slow corner, 2222 ps
+     - ``mpsn_ctrl`` +149.6 ps, ``mpsn_node`` +97.6 ps (RTL of 1.0)
+     - +1.0 ps
+     - ``make synth``
+   * - Layout, WC and BC
+     - every unit routed with no DRC and no negative slack, each proved
+       equal, ``mpsn_csr`` run again on the 1.1 RTL
+     - routed with no DRC, setup +171.3/+319.2 ps, hold +61.1/+12.3 ps,
+       proved equal
+     - ``make pnr``
+   * - Synthesized netlist from X
+     - the directed test passes on ``mpsn_ctrl``, 32,119 cycles with every
+       control output known
+     - ``enable_lock`` passes, 233,715 cycles with every control output
+       known
+     - ``make gl-ctrl``, ``make gl-wlock``
+
+The known issues of the network follow. Those of the wavelength-lock
+controller, among them the acquisition over the reset sweep range that
+``wlock_acquire_reset_small`` fails and its thin synthesis margin, are
+listed in its verification document, section Known Issues.
 
 Known Issues
 ============

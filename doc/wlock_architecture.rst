@@ -59,9 +59,16 @@ cycle. The in-flight vector that the scheduler reads includes a window
 operation admitted in the current cycle, so a slot decision and a window
 admission of the same channel never meet. An event admitted in the current
 cycle is left out, because the scheduler still holds it as queued in that
-cycle, and this keeps the event FIFO head off the slot decision path. Because the next operation of a channel enters at
-the earliest in the cycle after the write-back, its RAM read sees the
+cycle, and this keeps the event FIFO head off the slot decision path.
+Because the next operation of a channel enters at the earliest in the cycle after the write-back, its RAM read sees the
 written word and no bypass is needed.
+
+The servo's clamps compare each shifted term with bounds less the other
+addend, registered a stage before, so a compare runs beside its add rather
+than after it. The scheduler registers the channels of a response and of a
+transfer decoded, matches a response per channel, keeps a flag for each
+timer at zero, and keeps the event FIFO's level one-hot, so that the late
+push decisions only select among values computed ahead.
 
 The profile of a channel is read at S1 from the live profile registers and
 carried with the operation. A window read returns the context word at S1.

@@ -123,9 +123,9 @@ figures are given below with the make target that measured them.
 ===================  ==========================================  ==========================================  ===========================================
 Item                 Target                                      Measured                                    Make target
 ===================  ==========================================  ==========================================  ===========================================
-Acquisition          each of 32 channels LOCKED within 32        worst 4.4 updates with sweeps of 256        ``make test TESTS=wlock_acquire``
-                     updates of the end of its own sweep         codes, 8.1 with sweeps of 2,048 codes       ``make test-long TESTS=wlock_acquire_long``
-Accuracy             mean detuning within FWHM/32 (16 codes),    mean 0.61 codes, worst update 4.0 codes     ``make test TESTS=wlock_accuracy``
+Acquisition          each of 32 channels LOCKED within 32        worst 4.5 updates with sweeps of 256        ``make test TESTS=wlock_acquire``
+                     updates of the end of its own sweep         codes, 8.0 with sweeps of 2,048 codes       ``make test-long TESTS=wlock_acquire_long``
+Accuracy             mean detuning within FWHM/32 (16 codes),    mean 0.61 codes, worst update 4.2 codes     ``make test TESTS=wlock_accuracy``
                      every update within FWHM/8 (64 codes)
 Tracking             no unlock at FWHM/64 (8 codes) per update   no unlock in 30 updates, worst 12.1 codes   ``make test TESTS=wlock_tracking``
 Step                 FWHM/4 step back within FWHM/32 in 40       3.6 updates, neighbours stayed LOCKED       ``make test TESTS=wlock_step``
@@ -135,18 +135,19 @@ Hold                 no bias change while held, relock without   no change, relo
 Range                lock and accuracy 128 codes from each end   worst 1.6 codes at 128 and 65,407, 1.0      ``make test TESTS=wlock_wl01_range``
                      and at 32,768                               at 32,768 and 40,000
 Neighbours           both neighbours LOCKED through a disable    both LOCKED, worst detuning 21.5 codes      ``make test TESTS=wlock_wl05_neighbours``
-                     and re-sweep                                (22.6 in the long run)
+                     and re-sweep                                (22.7 in the long run)
 Engine throughput    every slot served at ``SLOT_CYCLES`` 16,    1,280 of 1,280 slots, skip counters 0       ``make test TESTS=wlock_throughput``
                      32 channels
 APB                  globals without wait states, window         globals 0, window worst 19 wait states      ``make test TESTS=wlock_apb_waits``
-                     within 24 cycles under full sample load     over 345 accesses
+                     within 24 cycles under full sample load     over 331 accesses
 ===================  ==========================================  ==========================================  ===========================================
 
 Formal Proofs
 =============
 
 Four units have proofs, run by ``make formal`` and described with their
-sizes and times in ``dv/formal/README.rst``: every ADC request ends exactly
+sizes and times in Marengo-PSN Formal Proofs, section Wavelength-Lock
+Controller: every ADC request ends exactly
 once (scheduler), one operation per channel in flight (engine), every
 window access answered exactly once (register block), and equal kept-sample
 counts in the two halves of an update (demodulator). All are unbounded and
@@ -157,23 +158,25 @@ Coverage
 
 Line and branch coverage of the block's RTL and its counted cover points
 are measured by ``make coverage`` with the rest of the project. The figures
-below come from the ``make coverage`` of this revision's CI run, in which
-six 32-channel tests were left out for time. Those six are listed with their
-reasons in ``dv/coverage/left_out.txt`` and still run in ``make test``. An
-earlier run with them gave the same figure for every file.
+below come from the ``make coverage`` of this revision's CI run. The tests
+that the run leaves out are listed with their reasons in
+``dv/coverage/left_out.txt`` and still run in ``make test``. Of the block's
+tests, six 32-channel tests are left out for time, and ``wlock_random_wide``,
+``wlock_apb_waits`` and ``wlock_engine_ch64_directed_1`` because every point
+they hit in an earlier run was also hit by the tests that stay.
 
 ================================  ====================  ====================
 File                              Lines                 Branches
 ================================  ====================  ====================
-``mpsn_wlock_regs.sv``            205 / 209 (98.1 %)    56 / 58 (96.6 %)
+``mpsn_wlock_regs.sv``            206 / 210 (98.1 %)    60 / 62 (96.8 %)
 ``mpsn_wlock_status.sv``          11 / 11 (100 %)       8 / 8 (100 %)
-``mpsn_wlock_sched.sv``           100 / 100 (100 %)     51 / 52 (98.1 %)
+``mpsn_wlock_sched.sv``           143 / 143 (100 %)     69 / 70 (98.6 %)
 ``mpsn_wlock_dac.sv``             27 / 27 (100 %)       12 / 12 (100 %)
 ``mpsn_wlock_engine.sv``          146 / 146 (100 %)     48 / 48 (100 %)
 ``mpsn_wlock_demod.sv``           13 / 13 (100 %)       22 / 24 (91.7 %)
 ``mpsn_wlock_servo.sv``           33 / 33 (100 %)       14 / 14 (100 %)
 ``mpsn_wlock_mode.sv``            137 / 144 (95.1 %)    83 / 86 (96.5 %)
-Total                             672 / 683 (98.4 %)    294 / 302 (97.4 %)
+Total                             716 / 727 (98.5 %)    316 / 324 (97.5 %)
 ================================  ====================  ====================
 
 The cover points are concurrent cover properties in four bind files,
@@ -183,12 +186,10 @@ released, each converter error case (unmatched, late, duplicate and flagged
 responses, timeouts, discards, responses in reset), each skip reason, the
 sweep token, a configuration or profile write in mid-update, a window
 operation waiting behind events, a window access waiting, and each PSLVERR
-case. Of 135 points, the coverage run above hit 133 and waived two. The five
-points below were missed by the first run. Three of them are reached by
-``wlock_cover_gaps`` and one by ``wlock_window_next_update``, each written for
-them, and one is waived. ``make coverage TESTS="wlock_window_next_update
-wlock_dac_round_robin"`` hits ``c_wlock_window_empty_next_update``, whose
-waiver was then removed. The full run has not been repeated since.
+case. Of 130 points, the coverage run above hit 129 and waived one. The five
+points below were missed by the first run of the block. Three of them are
+reached by ``wlock_cover_gaps`` and one by ``wlock_window_next_update``, each
+written for them, and one is waived.
 
 ======================================  ================================================================
 Point                                   State
@@ -235,8 +236,10 @@ reason.
        Acquisition target as stated. With the reset sweep range of the
        whole code range, the move from the end of the sweep back to the
        peak takes about 190 updates at the reset ``MOVE_STEP``, and the
-       target counts from the end of the sweep. The channel locks 4.0
-       updates after it enters LOCKING.
+       target counts from the end of the sweep. In the last run the worst
+       channel locked 187.0 updates after its sweep and 4.1 updates after
+       it entered LOCKING (``make test-long
+       TESTS=wlock_acquire_reset_small``).
    * - Unlock and loss rules
      - A channel detuned by about 330 to 677 codes keeps ``|e|`` below the reset
        ``UNLOCK_THRESH`` and its power above the loss limit, so it stays
@@ -248,3 +251,28 @@ reason.
    * - Full-range sweeps of all channels
      - Sweeps over the whole code range on all 32 channels need about 230
        million cycles and were not run.
+   * - Waived cover point
+     - ``c_wlock_grant_refused`` cannot be reached in the block, because
+       a channel is served only with no operation of its own in the engine
+       or the event FIFO, so a grant always finds it QUEUED. The scheduler's
+       property test reaches it (``cover_waivers.txt``).
+   * - Extreme servo operands
+     - The engine unit's random test draws Kp up to 4,096, Ki up to 20,000
+       and gain shifts up to 3, so negative or full-scale gains, long
+       shifts and a saturated error are reached only by directed cases. The
+       rewrite of the servo's clamps was also compared with the former
+       stages on extreme operands outside the project's tests.
+   * - Empty window from LOCKED
+     - The specification does not say whether a LOCKED channel that faults
+       RAIL on an empty window sets UNLOCKED or counts a lock loss. The
+       model and the RTL do neither, and ``wlock_window_next_update``
+       checks that.
+   * - Synthesis margin
+     - ``make synth-mpsn_wlock`` meets the clock by +1.0 ps, on the path
+       from ``dac_ready_i`` into the code table. Synthesis sizes the logic
+       to its own estimate of the layout, and changes elsewhere in the text
+       moved this report by up to 66 ps. The layout keeps +171.3 ps at WC.
+   * - Equivalence without the control rule
+     - The routed netlist is proved equal with the checker's check for
+       glitches on clocks and resets off, so glitches on the block's
+       internal reset are not checked by the proof.

@@ -119,18 +119,22 @@ make -j2 --output-sync=target coverage lint test elab mutants formal
 The command runs line and branch coverage with the test plan's cover points
 beside lint on every build, the unit and top-level tests, the elaboration
 check, the mutants and the formal proofs of both blocks, two targets at a
-time. It took 41 minutes on 8 cores and needs about 16 GB of memory. Other targets: `make model`
-(protocol models), `make test-long` (long tests, throughput), `make synth`
-(full-size synthesis), `make gl-ctrl` (top-level test on the synthesized
-controller) and `make pnr` (layout, equivalence and gate-level tests of the
-units). The tools that run each step, their versions and their
-options are listed in `tools/README.rst`, and the layout flow in
-`syn/README.rst`.
+time. It took 23 minutes on 8 cores and needs about 16 GB of memory. Other
+targets: `make model` (protocol models), `make test-long` (long tests,
+throughput), `make synth` (full-size synthesis), `make gl-ctrl` and
+`make gl-wlock` (top-level tests on the synthesized controller and
+wavelength-lock controller) and `make pnr` (layout, equivalence and
+gate-level tests of the units). The tools that run each step, their
+versions and their options are listed in `tools/README.rst`, and the layout
+flow in `syn/README.rst`.
 
 ## Measured results
 
-The figures below were measured on the RTL of this revision, each by the
-make target named beside it. Targets are those of the requirements.
+The figures below were measured by the make target named beside each.
+Targets are those of the requirements. Every figure was measured on the RTL
+of this release, except the throughput and the protocol models, which were
+measured on that of release 1.0, whose only change in 1.1 is the `ID`
+value.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -139,24 +143,24 @@ make target named beside it. Targets are those of the requirements.
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
-| Unit and top-level tests of both blocks | all pass | 201 passed, 0 failed | `make test` |
-| Line and branch coverage of the RTL | 90 % | 98.5 % of lines, 97.3 % of branches of both blocks, every exclusion with a reason | `make coverage` |
+| Unit and top-level tests of both blocks | all pass | 203 passed, 0 failed | `make test` |
+| Line and branch coverage of the RTL | 90 % | 98.5 % of lines, 97.4 % of branches of both blocks, every exclusion with a reason | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | all 86 hit | `make coverage` |
-| Formal proofs | all proved | 6 unbounded proofs and 6 cover tasks pass, the node's exactly-once rule among them | `make formal` |
+| Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
-| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +179.9 ps worst setup slack over four runs | `make synth` |
-| Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,119 cycles checked | `make gl-ctrl` |
+| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +149.6 ps worst setup slack, three equal runs on the 1.1 RTL | `make synth-mpsn_ctrl` |
+| Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed on the 1.1 RTL, 32,119 cycles checked | `make gl-ctrl` |
 
-The wavelength-lock controller's figures were measured on the same RTL,
-each by the make target named beside it. Targets are those of its
+The wavelength-lock controller's figures were measured on the RTL of this
+release, each by the make target named beside it. Targets are those of its
 specification, and the closed-loop figures are taken on the testbench's ring
 model with the reset profile.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Acquisition, 32 channels | each LOCKED within 32 updates of the end of its own sweep | worst 4.4 updates (sweeps of 256 codes), 8.1 (sweeps of 2,048 codes) | `make test TESTS=wlock_acquire`, `make test-long TESTS=wlock_acquire_long` |
-| Accuracy while LOCKED | mean within FWHM/32 (16 codes), every update within FWHM/8 (64) | mean 0.61 codes, worst 4.0 | `make test TESTS=wlock_accuracy` |
+| Acquisition, 32 channels | each LOCKED within 32 updates of the end of its own sweep | worst 4.5 updates (sweeps of 256 codes), 8.0 (sweeps of 2,048 codes) | `make test TESTS=wlock_acquire`, `make test-long TESTS=wlock_acquire_long` |
+| Accuracy while LOCKED | mean within FWHM/32 (16 codes), every update within FWHM/8 (64) | mean 0.61 codes, worst 4.2 | `make test TESTS=wlock_accuracy` |
 | Tracking, drift of FWHM/64 per update | no unlock | no unlock, worst 12.1 codes | `make test TESTS=wlock_tracking` |
 | Step of FWHM/4 | within FWHM/32 in 40 updates, neighbours LOCKED | 3.6 updates, neighbours LOCKED | `make test TESTS=wlock_step` |
 | Hold | no bias change, relock without a sweep | no change, relocked in 5.0 updates | `make test TESTS=wlock_hold_target` |
@@ -164,12 +168,13 @@ model with the reset profile.
 | Neighbours through a disable and re-sweep | both LOCKED | both LOCKED, worst 21.5 codes | `make test TESTS=wlock_wl05_neighbours` |
 | Engine throughput, `SLOT_CYCLES` 16, 32 channels | every slot served | 1,280 of 1,280 | `make test TESTS=wlock_throughput` |
 | APB wait states | 0 for globals, window within 24 cycles | 0, window worst 19 | `make test TESTS=wlock_apb_waits` |
-| Line and branch coverage | 90 % | 98.4 % of lines, 97.4 % of branches (block's CI tests) | `make coverage` |
-| Cover points | every point hit or waived with a reason | 133 of 135 hit, 2 waived with their reasons | `make coverage` |
+| Line and branch coverage | 90 % | 98.5 % of lines, 97.5 % of branches | `make coverage` |
+| Cover points | every point hit or waived with a reason | 129 of 130 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | all proved | 4 unbounded proofs (6 tasks) and 4 cover tasks pass | `make formal` |
-| Mutants | all killed, at most two waived | 15 of 15 killed | `make mutants` |
-| Full-size synthesis, slow corner | 2222 ps | +18.1 ps worst setup slack over three runs | `make synth-mpsn_wlock` |
-| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +178.9/+321.7 ps, hold +64.2/+11.6 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
+| Mutants | all killed, at most two waived | 15 of 15 killed (M39 to M53) | `make mutants` |
+| Full-size synthesis, slow corner | 2222 ps | +1.0 ps worst setup slack, three equal runs | `make synth-mpsn_wlock` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +171.3/+319.2 ps, hold +61.1/+12.3 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
+| Synthesized block from unknown state, `enable_lock` | control outputs known from reset, test passes | passed, 233,715 cycles checked, none unknown | `make gl-wlock` |
 
 The acquisition over the reset sweep range, which is the whole code range,
 misses its target as stated (`wlock_acquire_reset_small`, a known issue).
@@ -182,5 +187,22 @@ by unit, not whole.
 
 ## Known issues
 
-Failing tests, missed targets and features not built are listed in
-`doc/verification.rst`, section Known Issues.
+Every feature of both blocks is built. The known issues of the network are
+listed in `doc/verification.rst` and those of the wavelength-lock controller
+in `doc/wlock_verification.rst`, each in section Known Issues. The main ones
+are these:
+
+- The long test `wlock_acquire_reset_small` fails the acquisition target
+  as stated: over the reset sweep range, which is the whole code range, the
+  move back to the peak alone takes about 190 updates. The channel locks
+  4.1 updates after it enters LOCKING.
+- The wavelength-lock controller meets the clock in synthesis by +1.0 ps
+  only. Its layout keeps +171.3 ps at WC.
+- Its routed netlist is proved equal with the checker's check for glitches
+  on clocks and resets off.
+- The controller is laid out unit by unit, not whole.
+- While requests of an earlier TAP session still run after a TAP reset, no
+  ring admits a request of any host.
+- `make coverage` leaves out tests that add no point and a few long ones,
+  each named with its reason in `dv/coverage/left_out.txt`. All of them run
+  in `make test`.
