@@ -387,8 +387,8 @@ is never applied, that the first scan reads ``IDCODE``, that TAP requests
 are refused until the earlier poll can have ended and the first one
 accepted takes ticket 0, that the held write is applied exactly once and no
 completion of the earlier session is shown, and that the TAP reservation is
-released at the reset. Line and branch coverage are given in
-``dv/coverage/README.rst``.
+released at the reset. Line and branch coverage are given in Marengo-PSN
+Coverage, section Results.
 
 Targets
 =======
