@@ -396,6 +396,21 @@ way, by a concrete failing case. They are listed below.
        when no request is held ("Command-List Sequencer").
      - ``seq_1`` to ``seq_3`` (all failed on the earlier design) and
        ``tb_gap_seq_abort``
+   * - DR-27
+     - The TAP is reset while a TAP poll of 40 ticks and a TAP write are
+       still in the core. The TAP port holds its host reset until they end,
+       and the engine of every ring took the held reset as a change of its
+       node lookups in every cycle, so no ring admitted a request of any
+       host. An APB write on another ring completed 15,373 cycles after its
+       acceptance, and a poll with a 10 ms timeout could hold every host
+       for 10 ms.
+     - high
+     - A host reset marks the lookups stale only in the cycle in which it
+       clears that host's reservations, and clears only reservations that
+       the host holds ("Test Access Port").
+     - ``tb_tap_reset_held`` (failed on the earlier design), which times
+       every APB write accepted on the four rings during the earlier
+       session against the retry budget from its acceptance
 
 Wavelength-Lock Controller
 ==========================

@@ -946,7 +946,10 @@ stopped wait in the core and end ``CORE_RESET`` if the core is reset first.
 
 After a TAP reset the TAP's reservations are released, and the release is
 held until every request of the earlier session has completed, so an old
-reserve can never be granted. The TAP state machine takes ``trst_ni``
+reserve can never be granted. The held release acts on the TAP's own
+reservations alone. Requests of the other hosts are admitted meanwhile as
+they would be without the reset, a reserve of a node the TAP held included.
+The TAP state machine takes ``trst_ni``
 directly, as the standard asks, and the completion entries leave reset with
 a synchronized release, so ``core_reset`` can read 1 for about four TCK
 cycles after ``trst_ni`` rises.

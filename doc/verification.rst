@@ -387,7 +387,10 @@ is never applied, that the first scan reads ``IDCODE``, that TAP requests
 are refused until the earlier poll can have ended and the first one
 accepted takes ticket 0, that the held write is applied exactly once and no
 completion of the earlier session is shown, and that the TAP reservation is
-released at the reset. Line and branch coverage are given in Marengo-PSN
+released at the reset. While the earlier session runs, it sends APB window
+writes to all four rings and times each from its acceptance against the
+retry budget of a request that never waited, and it reserves and releases
+the node that the TAP held, which must stay reserved meanwhile. Line and branch coverage are given in Marengo-PSN
 Coverage, section Results.
 
 Targets
@@ -668,17 +671,6 @@ Known Issues.
      - ``make gl-ctrl`` runs the synthesized netlist of the full build. The
        routed unit netlists of the controller and the reduced builds are
        not run at gate level.
-   * - Admission held by a TAP reset
-     - While requests of a session before a TAP reset still run, the TAP
-       port holds its host reset, which marks the node lookups of every ring
-       stale in every cycle (``look_change`` in ``mpsn_engine``), so no ring
-       admits a request of any host. In ``tb_tap_reset_held`` an APB write
-       on another ring completed 15,384 cycles after its acceptance, once
-       the earlier TAP poll of 40 ticks had ended
-       (``make test TESTS=tb_tap_reset_held``). A session held by a poll can
-       stall every host for up to its timeout. The specification sets no
-       bound on the wait in a ring queue, so the test passes and the RTL is
-       unchanged.
    * - Coverage run
      - ``make coverage`` leaves out the CI tests named in
        ``dv/coverage/left_out.txt``, each with its reason, to keep the CI run

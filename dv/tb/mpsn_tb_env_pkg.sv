@@ -255,6 +255,7 @@ package mpsn_tb_env_pkg;
     int unsigned     refused;
     int unsigned     ok_writes  [NumRings];
     bit              budget_check;
+    bit              from_accept;
     bit              final_check;
     longint unsigned budget_worst [NumRings];
     logic [31:0]     desc_last  [int];
@@ -311,6 +312,7 @@ package mpsn_tb_env_pkg;
       completed    = 0;
       refused      = 0;
       budget_check = 1'b0;
+      from_accept  = 1'b0;
       final_check  = 1'b1;
       for (int r = 0; r < NumRings; r++) begin
         ok_writes[r]    = 0;
@@ -530,7 +532,7 @@ package mpsn_tb_env_pkg;
       complete(int'(head[7:0]), int'(head[27:24]), int'(head[21:20]), head[30], data);
       if (budget_check && done != null) begin
         if (arrived) begin
-          check_latency(done, done.ticket, done.push_at, arrival.at);
+          check_latency(done, done.ticket, done.push_at, arrival.at, from_accept);
         end else begin
           tb_error($sformatf("%s code %s: no arrival at the APB port matches this completion",
                              done.describe(), code_name(done.code)));
@@ -556,9 +558,10 @@ package mpsn_tb_env_pkg;
     // interval. T and R are the larger of their values at acceptance and
     // now, because either may have been in force at an allocation. The
     // phases are those of the host and the ticket it sent through the rings,
-    // started from a cycle on.
+    // started from a cycle on. A request that never waits in its queue is
+    // timed from the acceptance instead, against the same budget.
     function void check_latency(mpsn_txn t, int ticket, longint unsigned from,
-                                longint unsigned at);
+                                longint unsigned at, bit accept_start = 1'b0);
       phase_start_t    start;
       longint unsigned first;
       longint unsigned phase_time;
@@ -640,7 +643,7 @@ package mpsn_tb_env_pkg;
       if (t.op == OpPoll) begin
         limit += longint'(t.poll_timeout + interval) * tick;
       end
-      used = at - first;
+      used = accept_start ? at - from : at - first;
       latency_count[h][c]++;
       if (used > latency_ring[r]) begin
         latency_ring[r] = used;
@@ -650,8 +653,10 @@ package mpsn_tb_env_pkg;
         latency_limit[h][c] = limit;
       end
       if (used > limit) begin
-        tb_error($sformatf("%s code %s: completed %0d cycles after its first tag at %0d, budget %0d for %0d phases",
-                           t.describe(), code_name(c), used, first, limit, allowed));
+        tb_error($sformatf("%s code %s: completed %0d cycles after its %s at %0d, budget %0d for %0d phases",
+                           t.describe(), code_name(c), used,
+                           accept_start ? "acceptance" : "first tag",
+                           accept_start ? from : first, limit, allowed));
       end
     endfunction
 

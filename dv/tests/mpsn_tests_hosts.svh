@@ -441,11 +441,14 @@ endtask
 // release, which would be Update-DR had the reset been missed, and an IDCODE
 // scan follows at once.
 task automatic test_tap_reset_held();
-  localparam int PollTicks = 40;
+  localparam int          PollTicks   = 40;
+  localparam logic [31:0] TailAttempt = 32'h400;
   mpsn_txn         t;
   mpsn_txn         poll;
   mpsn_txn         write;
   mpsn_txn         other;
+  mpsn_txn         tail         [NumRings];
+  mpsn_txn         reserve;
   packet_dr_t      captured;
   packet_dr_t      stray;
   logic [31:0]     stray_data;
@@ -454,6 +457,8 @@ task automatic test_tap_reset_held();
   longint unsigned accepted_by;
   int              refused;
   int              writes;
+  int              timed;
+  bit              tail_over;
   bit              ok;
   init_controller();
   env.model.clean = 1'b0;
@@ -501,16 +506,48 @@ task automatic test_tap_reset_held();
   end
 
   // The reservation goes at once, and the earlier session refuses new
-  // TAP requests until its last request has completed. An APB write to the
-  // released node is made meanwhile.
+  // TAP requests until its last request has completed. Meanwhile APB writes
+  // go to node 2 of every ring, the released node 3.2 among them, one at a
+  // time per ring, so none of them waits behind a request of its own host.
+  // Each is timed from its acceptance against the budget of "Host Requests
+  // and Completions", Retry budget, as check_latency takes it for a request
+  // whose tag is allocated at once. T is shortened for the tail so that the
+  // budget stays below the earlier poll's timeout.
   env.csr_expect(RegReserved + 8 * 3, 32'h0);
-  other = env.make(OpWrite, 3, 2, 16'(InstScratch) + 16'hC3, unique_data());
-  refused = 0;
+  env.csr_write(RegAttempt, TailAttempt);
+  env.budget_check = 1'b1;
+  env.from_accept  = 1'b1;
+  refused   = 0;
+  timed     = 0;
+  tail_over = 1'b0;
   t = tap_make(OpRead, 3, 1, 16'(InstScratch) + 16'hC4);
   fork
     begin
-      env.issue(other, 1'b1);
-      env.wait_done(other);
+      while (!tail_over) begin
+        for (int r = 0; r < NumRings; r++) begin
+          tail[r] = env.make(OpWrite, r, 2, 16'(InstScratch) + 16'hC3, unique_data());
+          env.issue(tail[r], 1'b1);
+        end
+        foreach (tail[r]) begin
+          env.wait_done(tail[r]);
+        end
+        if (timed == 0) begin
+          other = tail[3];
+
+          // The released node can be reserved by APB while the TAP port is
+          // still held in reset, and the reservation stays
+          reserve = env.make(OpReserve, 3, 2, 16'h0);
+          env.issue(reserve);
+          env.wait_done(reserve);
+          expect_code("APB reserve of node 3.2 during the earlier session", reserve, CplOk);
+          env.csr_expect(RegReserved + 8 * 3, 32'h4);
+          reserve = env.make(OpRelease, 3, 2, 16'h0);
+          env.issue(reserve);
+          env.wait_done(reserve);
+          env.csr_expect(RegReserved + 8 * 3, 32'h0);
+        end
+        timed += NumRings;
+      end
     end
     begin
       forever begin
@@ -525,8 +562,14 @@ task automatic test_tap_reset_held();
           break;
         end
       end
+      tail_over = 1'b1;
     end
   join
+  env.budget_check = 1'b0;
+  env.from_accept  = 1'b0;
+  env.csr_write(RegAttempt, 32'h1000);
+  tb_note($sformatf("%0d APB writes on the four rings timed from their acceptance during the earlier session",
+                    timed));
   tb_note($sformatf("first TAP request after the reset accepted %0d cycles after the release, %0d refused before it",
                     accepted_by - released_at, refused));
   tb_note($sformatf("APB write to the released node 3.2 ended %s %0d cycles after its acceptance, the earlier poll could end %0d cycles after it",
@@ -534,6 +577,9 @@ task automatic test_tap_reset_held();
                     (poll_end > other.push_at) ? poll_end - other.push_at : 0));
   if (refused == 0) begin
     tb_error("TAP request accepted at once while the earlier session's poll was still running");
+  end
+  if (other.push_at >= accepted_by) begin
+    tb_error("no APB write was accepted while the earlier session still ran");
   end
   if (ok && accepted_by < poll_end) begin
     tb_error($sformatf("TAP request accepted by %0d, before the earlier poll could end at %0d",

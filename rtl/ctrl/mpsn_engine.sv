@@ -561,15 +561,25 @@ module mpsn_engine
 
   assign hold_done = res_pend_q && !others_on_node;
 
-  // Grants, host resets, failed-mark clears and timeouts may change a lookup
-  assign look_change = hold_done || (|host_reset_i) || (|failed_clear_i) ||
+  logic  [HostSlots-1:0] host_reset;
+  logic  [ NumNodes-1:0] reset_release;
+
+  assign host_reset = HostSlots'(host_reset_i);
+
+  always_comb begin
+    for (int n = 0; n < NumNodes; n++) begin
+      reset_release[n] = reserved_q[n] && host_reset[owner_q[n]];
+    end
+  end
+
+  // A host port can hold its reset for as long as its earlier requests run.
+  // Only the cycle that releases its reservations marks the lookups stale, so
+  // the other hosts keep being admitted meanwhile.
+  assign look_change = hold_done || (|reset_release) || (|failed_clear_i) ||
       (result_valid_o && result_timeout_o);
 
   logic  [ NumNodes-1:0] reserved_d;
   host_t [ NumNodes-1:0] owner_d;
-  logic  [HostSlots-1:0] host_reset;
-
-  assign host_reset = HostSlots'(host_reset_i);
 
   always_comb begin
     reserved_d = reserved_q;
@@ -581,11 +591,7 @@ module mpsn_engine
     if (admit_fire && admit_req.op == OpRelease && owned_self) begin
       reserved_d[admit_req.node] = 1'b0;
     end
-    for (int n = 0; n < NumNodes; n++) begin
-      if (host_reset[owner_q[n]]) begin
-        reserved_d[n] = 1'b0;
-      end
-    end
+    reserved_d = reserved_d & ~reset_release;
   end
 
   // Kept from the next state, so the view is exact in every cycle

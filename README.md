@@ -201,8 +201,6 @@ are these:
 - Its routed netlist is proved equal with the checker's check for glitches
   on clocks and resets off.
 - The controller is laid out unit by unit, not whole.
-- While requests of an earlier TAP session still run after a TAP reset, no
-  ring admits a request of any host.
 - `make coverage` leaves out tests that add no point and a few long ones,
   each named with its reason in `dv/coverage/left_out.txt`. All of them run
   in `make test`.
