@@ -2,8 +2,6 @@
 # =============================================================================
 # run.py : Line and branch coverage of the RTL over the CI tests
 # =============================================================================
-"""Builds every CI testbench with coverage, runs its tests, merges the data
-and reports line and branch coverage of the RTL per unit and in total."""
 
 import argparse
 import collections
@@ -22,21 +20,25 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from run_tests import FAIL_LINE, PASS_LINE, read_list  # noqa: E402
 
 RTL_LISTS = ("rtl/mpsn_ctrl.f", "rtl/mpsn_node.f")
+LEFT_OUT = "dv/coverage/left_out.txt"
+FAIL_PATTERN = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:)")
+BUILD_THREADS = 2
 TYPES = ("line", "branch")
-
+COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 
 # =============================================================================
 # Builds and runs
 # =============================================================================
 
-def run_logged(command, log_path, timeout, cwd=None):
+
+def run_logged(command, log_path, timeout):
     """Returns the exit code, or None after a time-out."""
     with open(log_path, "w", encoding="utf-8") as log:
-        log.write(" ".join(shlex.quote(word) for word in command) + "\n")
+        log.write(shlex.join(command) + "\n")
         log.flush()
         try:
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                       start_new_session=True, cwd=cwd)
+                                       start_new_session=True)
         except OSError as error:
             log.write(f"{error}\n")
             return -1
@@ -48,21 +50,33 @@ def run_logged(command, log_path, timeout, cwd=None):
             return None
 
 
-def build(key, args):
-    """Builds one testbench. Returns (key, failure or None, seconds)."""
+def folder_of(top, filelist, args):
+    return os.path.join(args.out, "obj", top + "__" + os.path.basename(filelist).replace(".", "_"))
+
+
+def build(key, args, bind_files):
+    """Builds one testbench with the bind files whose module and packages it
+    compiles. Returns (key, failure or None, seconds)."""
     top, filelist = key
-    folder = os.path.join(args.out, "obj", top + "__" + os.path.basename(filelist).replace(".", "_"))
+    folder = folder_of(top, filelist, args)
     os.makedirs(folder, exist_ok=True)
-    log_path = folder + ".build.log"
-    start = time.monotonic()
     if not os.path.isfile(filelist):
-        with open(log_path, "w", encoding="utf-8") as log:
-            log.write(f"file list {filelist} is missing\n")
         return key, "file list missing", 0.0
-    build_list = cover_list(filelist, folder, args)
-    command = shlex.split(args.build.format(top=top, filelist=build_list, obj=folder,
-                                            threads=args.build_threads))
-    code = run_logged(command, log_path, args.build_timeout)
+    names = set()
+    for source in sources(filelist):
+        if os.path.isfile(source):
+            with open(source, encoding="utf-8", errors="replace") as handle:
+                names.update(re.findall(r"^\s*(?:module|package)\s+(\w+)", handle.read(),
+                                        re.MULTILINE))
+    with open(folder + ".f", "w", encoding="utf-8") as handle:
+        handle.write(f"-f {filelist}\n")
+        handle.writelines(path + "\n" for path, needs in bind_files if needs <= names)
+
+    start = time.monotonic()
+    log_path = folder + ".build.log"
+    code = run_logged(shlex.split(args.build.format(top=top, filelist=folder + ".f", obj=folder,
+                                                    threads=BUILD_THREADS)),
+                      log_path, args.build_timeout)
     seconds = time.monotonic() - start
     if code is None:
         return key, f"build time-out after {args.build_timeout} s (log {log_path})", seconds
@@ -71,44 +85,29 @@ def build(key, args):
     return key, None, seconds
 
 
-def binary_of(test, args):
-    folder = os.path.join(args.out, "obj",
-                          test.top + "__" + os.path.basename(test.filelist).replace(".", "_"))
-    return os.path.join(folder, "sim")
+def data_of(test, args):
+    return os.path.join(args.out, "data", test.name + ".dat")
 
 
-# Register start states of the runs, as the run command's {reset} value
-RANDOM_START = 2
-ZERO_START = 0
-
-
-def data_of(test, args, reset):
-    suffix = "" if reset == RANDOM_START else ".zero"
-    return os.path.join(args.out, "data", test.name + suffix + ".dat")
-
-
-def run(test, args, reset=RANDOM_START):
+def run(test, args):
     """Runs one test. Returns (test, failure or None, seconds)."""
-    data = data_of(test, args, reset)
-    suffix = "" if reset == RANDOM_START else ".zero"
-    log_path = os.path.join(args.out, "logs", test.name + suffix + ".log")
+    data = data_of(test, args)
+    log_path = os.path.join(args.out, "logs", test.name + ".log")
     if os.path.exists(data):
         os.remove(data)
-    command = shlex.split(args.run.format(binary=binary_of(test, args), seed=test.seed,
-                                          reset=reset, data=data,
-                                          plusargs=" ".join(test.plusargs)))
+    binary = os.path.join(folder_of(test.top, test.filelist, args), "sim")
     start = time.monotonic()
-    code = run_logged(command, log_path, args.timeout)
+    code = run_logged(shlex.split(args.run.format(binary=binary, seed=test.seed, reset=2, data=data,
+                                                  plusargs=" ".join(test.plusargs))),
+                      log_path, args.timeout)
     seconds = time.monotonic() - start
     if code is None:
         return test, f"time-out after {args.timeout} s", seconds
 
     with open(log_path, encoding="utf-8", errors="replace") as log:
         lines = [line.strip() for line in log.read().splitlines()[1:]]
-    reasons = []
-    if code != 0:
-        reasons.append(f"exit code {code}")
-    errors = [line for line in lines if re.search(args.fail_pattern, line)]
+    errors = [line for line in lines if FAIL_PATTERN.search(line)]
+    reasons = [f"exit code {code}"] if code else []
     if errors:
         reasons.append(f"{len(errors)} error lines, first: {errors[0]}")
     if FAIL_LINE in lines:
@@ -120,121 +119,89 @@ def run(test, args, reset=RANDOM_START):
     return test, "; ".join(reasons) or None, seconds
 
 
-# =============================================================================
-# Cover points
-# =============================================================================
-
-COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
-
-
-def list_sources(path, found=None):
+def sources(path, found=None):
     """Source files of a file list, following nested lists."""
     found = [] if found is None else found
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             word = line.split("//", 1)[0].strip()
             if word.startswith("-f "):
-                list_sources(word[3:].strip(), found)
+                sources(word[3:].strip(), found)
             elif word.endswith((".sv", ".v")) and word not in found:
                 found.append(word)
     return found
 
 
-def cover_files(args):
-    """Bind files with the module each binds into and the packages each
-    imports."""
-    files = []
-    for path in sorted(glob.glob(os.path.join(args.covers, "*.sv"))):
-        with open(path, encoding="utf-8") as handle:
-            text = handle.read()
-        targets = set(re.findall(r"^\s*bind\s+(\w+)", text, re.MULTILINE))
-        packages = set(re.findall(r"\bimport\s+(\w+)::", text))
-        if not targets:
-            sys.exit(f"{path}: no bind statement")
-        files.append((path, targets, packages))
-    return files
-
-
-def cover_list(filelist, folder, args):
-    """Writes the file list of a coverage build: the test's own list and the
-    bind files whose module and packages the build holds."""
-    names = set()
-    for source in list_sources(filelist):
-        if os.path.isfile(source):
-            with open(source, encoding="utf-8", errors="replace") as handle:
-                names.update(re.findall(r"^\s*(?:module|package)\s+(\w+)", handle.read(),
-                                        re.MULTILINE))
-    path = folder + ".f"
-    with open(path, "w", encoding="utf-8") as handle:
-        handle.write(f"-f {filelist}\n")
-        for cover, targets, packages in cover_files(args):
-            if targets <= names and packages <= names:
-                handle.write(cover + "\n")
-    return path
-
-
-def cover_points(args):
-    """Every cover point of the bind files, as {label: file}."""
-    points = {}
-    for path, _, _ in cover_files(args):
-        with open(path, encoding="utf-8") as handle:
-            for label in COVER_LABEL.findall(handle.read()):
-                if label in points:
-                    sys.exit(f"{path}: cover point {label} is also in {points[label]}")
-                points[label] = path
-    if not points:
-        sys.exit(f"no cover points found in {args.covers}")
-    return points
-
-
-def read_pairs(path, form):
-    """Rows of (first, second, row number) of a file of 'first | second' lines."""
+def read_rows(path, form):
+    """Rows of a file of lines split by ' | ', each with its row number last."""
     rows = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
             parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
-            if len(parts) != 2 or not all(parts):
+            if len(parts) != form.count("|") + 1 or not all(parts):
                 sys.exit(f"{path}:{number}: expected '{form}'")
-            rows.append((parts[0], parts[1], number))
+            rows.append((*parts, number))
     return rows
 
 
-def read_left_out(path):
-    """Tests of the CI group that the coverage run leaves out, with reasons."""
-    return {test: reason for test, reason, _ in read_pairs(path, "test | reason")}
+def read_exclusions(path):
+    """Rows of (file pattern, line or 0, source text or *, reason, row number)."""
+    rows = []
+    for where, text, reason, number in read_rows(path, "file[:line] | source text | reason"):
+        where, colon, at = where.partition(":")
+        if colon and not at.isdigit():
+            sys.exit(f"{path}:{number}: line number '{at}' is not a number")
+        rows.append((where, int(at) if colon else 0, text, reason, number))
+    return rows
 
 
-def read_waivers(path):
-    """Rows of (point, reason, row number)."""
-    return read_pairs(path, "cover point | reason")
+def read_points(path):
+    """Yields (fields, count) of every point of a coverage data file."""
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", line)
+            if not match:
+                sys.exit(f"{path}:{number}: line not understood: {line[:80]}")
+            yield dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01")[1:]), \
+                int(match.group(2))
 
 
-def cover_hits(path, points):
-    """Counts of the cover points in one data file, and the user points of
-    the RTL's own cover statements."""
-    counts = collections.Counter()
-    foreign = collections.Counter()
-    for fields, count in read_points(path):
-        if fields.get("t") != "user":
-            continue
-        label = fields.get("o", "")
-        where = fields.get("f", "")
-        if where in points.values() or where.startswith("dv/coverage/"):
-            counts[label if points.get(label) == where else f"{where}: {label}"] += count
-        elif where.startswith("rtl/"):
-            foreign[f"{where}: {label}"] += count
-    return counts, foreign
+# =============================================================================
+# Cover points
+# =============================================================================
+
+def bind_files(args):
+    """Bind files with the modules and packages that each needs, and every
+    cover point as {label: file}."""
+    files = []
+    points = {}
+    for path in sorted(glob.glob(os.path.join(args.covers, "*.sv"))):
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+        targets = set(re.findall(r"^\s*bind\s+(\w+)", text, re.MULTILINE))
+        if not targets:
+            sys.exit(f"{path}: no bind statement")
+        files.append((path, targets | set(re.findall(r"\bimport\s+(\w+)::", text))))
+        for label in COVER_LABEL.findall(text):
+            if label in points:
+                sys.exit(f"{path}: cover point {label} is also in {points[label]}")
+            points[label] = path
+    if not points:
+        sys.exit(f"no cover points found in {args.covers}")
+    return files, points
 
 
 def summarize_covers(args, points, passed):
-    """Rows of the cover table, the failures and the counts of hit, waived
-    and total points."""
-    waivers = read_waivers(args.cover_waivers)
-    reasons = {}
+    """Rows of the cover table, the failures, the counts of hit and waived
+    points and the counts of the RTL's own cover statements."""
     failures = []
-    for point, reason, number in waivers:
+    reasons = {}
+    for point, reason, number in read_rows(args.cover_waivers, "cover point | reason"):
         if point not in points:
             failures.append(f"{args.cover_waivers}:{number}: {point} is no cover point")
         reasons[point] = reason
@@ -242,14 +209,21 @@ def summarize_covers(args, points, passed):
     rtl_points = collections.Counter()
     tests_of = collections.defaultdict(list)
     for test in passed:
-        counts, foreign = cover_hits(data_of(test, args, RANDOM_START), points)
+        counts = collections.Counter()
+        for fields, count in read_points(data_of(test, args)):
+            label, where = fields.get("o", ""), fields.get("f", "")
+            if fields.get("t") != "user":
+                continue
+            if where in points.values() or where.startswith("dv/coverage/"):
+                counts[label if points.get(label) == where else f"{where}: {label}"] += count
+            elif where.startswith("rtl/"):
+                rtl_points[f"{where}: {label}"] += count
         total.update(counts)
-        rtl_points.update(foreign)
-        for label, count in counts.items():
-            if count:
-                tests_of[label].append(test.name)
-    for label in sorted(set(total) - set(points)):
-        failures.append(f"cover point {label} is counted but is not in the bind files")
+        for label in (label for label, count in counts.items() if count):
+            tests_of[label].append(test.name)
+    failures += [f"cover point {label} is counted but is not in the bind files"
+                 for label in sorted(set(total) - set(points))]
+
     rows = []
     hit = waived = 0
     for label in sorted(points, key=lambda name: (points[name], name)):
@@ -272,138 +246,75 @@ def summarize_covers(args, points, passed):
     return rows, failures, (hit, waived, len(points)), extra
 
 
-# =============================================================================
-# Coverage data
-# =============================================================================
-
-def read_points(path):
-    """Yields (fields, count) for every point of a coverage data file."""
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.rstrip("\n")
-            if not line or line.startswith("#"):
-                continue
-            match = pattern.match(line)
-            if not match:
-                sys.exit(f"{path}:{number}: line not understood: {line[:80]}")
-            fields = {}
-            for item in match.group(1).split("\x01")[1:]:
-                name, _, value = item.partition("\x02")
-                fields[name] = value
-            yield fields, int(match.group(2))
-
-
-def rtl_files():
-    """Source files of the shipped builds, from their file lists."""
-    files = []
-
-    def walk(path):
-        with open(path, encoding="utf-8") as handle:
-            for line in handle:
-                word = line.split("//", 1)[0].strip()
-                if not word or word.startswith("+"):
-                    continue
-                if word.startswith("-f "):
-                    walk(word[3:].strip())
-                elif word.endswith(".sv") and word not in files:
-                    files.append(word)
-
-    for path in RTL_LISTS:
-        if not os.path.isfile(path):
-            sys.exit(f"file list {path} is missing")
-        walk(path)
-    return files
-
-
-def read_exclusions(path):
-    """Rows of (file pattern, source line or 0, source text or *, reason,
-    row number)."""
-    rows = []
-    with open(path, encoding="utf-8") as handle:
-        for number, line in enumerate(handle, 1):
-            if not line.strip() or line.lstrip().startswith("#"):
-                continue
-            parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
-            if len(parts) != 3 or not all(parts):
-                sys.exit(f"{path}:{number}: expected 'file[:line] | source text | reason'")
-            where, colon, at = parts[0].partition(":")
-            if colon and not at.isdigit():
-                sys.exit(f"{path}:{number}: line number '{at}' is not a number")
-            rows.append((where, int(at) if colon else 0, parts[1], parts[2], number))
-    return rows
-
-
-def excluded_by(exclusions, path, line, text):
-    for rule in exclusions:
-        where, at, pattern = rule[:3]
-        if not fnmatch.fnmatch(path, where) or (at and at != line):
-            continue
-        if pattern == "*" or pattern in text:
-            return rule
-    return None
-
-
-def source_line(path, number, cache={}):
-    if path not in cache:
-        with open(path, encoding="utf-8", errors="replace") as handle:
-            cache[path] = handle.read().splitlines()
-    lines = cache[path]
-    return lines[number - 1] if 0 < number <= len(lines) else ""
-
-
-def lines_of(span, first):
-    """Source lines of a span such as 109-111,116."""
-    lines = []
-    for part in filter(None, span.split(",")):
-        low, _, high = part.partition("-")
-        if not low.isdigit() or (high and not high.isdigit()):
-            sys.exit(f"coverage span not understood: {span}")
-        lines.extend(range(int(low), int(high or low) + 1))
-    return lines or [first]
-
-
 def summarize(merged, exclusions, files):
-    """Folds the points of every instance onto their source location. A point
-    counts as hit where any instance of any build hit it."""
+    """Folds the points of every instance onto their source line, hit where
+    any instance of any build hit it. Returns the table per file, the missed
+    points and the exclusions that matched nothing."""
     hits = {}
     for fields, count in read_points(merged):
-        path = fields.get("f", "")
-        kind = fields.get("t", "")
+        path, kind = fields.get("f", ""), fields.get("t", "")
         if not path.startswith("rtl/") or kind not in TYPES:
             continue
-        if kind == "line":
-            # A line point stands for a block, and its span names the lines
-            for line in lines_of(fields.get("S", ""), int(fields.get("l", "0"))):
-                key = (path, line, "", kind, "")
-                hits[key] = max(hits.get(key, 0), count)
+        if kind == "branch":
+            keys = [(path, int(fields.get("l", "0")), fields.get("n", ""), kind, fields.get("o", ""))]
         else:
-            key = (path, int(fields.get("l", "0")), fields.get("n", ""), kind,
-                   fields.get("o", ""))
+            # A line point stands for a block, and its span (109-111,116) names the lines
+            lines = []
+            for part in filter(None, fields.get("S", "").split(",")):
+                low, _, high = part.partition("-")
+                if not low.isdigit() or (high and not high.isdigit()):
+                    sys.exit(f"coverage span not understood: {fields.get('S')}")
+                lines.extend(range(int(low), int(high or low) + 1))
+            keys = [(path, line, "", kind, "") for line in lines or [int(fields.get("l", "0"))]]
+        for key in keys:
             hits[key] = max(hits.get(key, 0), count)
 
+    texts = {}
     used = collections.Counter()
-    table = {path: {kind: [0, 0] for kind in TYPES} | {"excluded": 0} for path in files}
+    table = {path: {"line": [0, 0], "branch": [0, 0], "excluded": 0} for path in files}
     missed = []
-    for (path, line, _column, kind, _what), count in sorted(hits.items()):
-        row = table.setdefault(path, {kind: [0, 0] for kind in TYPES} | {"excluded": 0})
-        text = source_line(path, line)
-        rule = excluded_by(exclusions, path, line, text)
+    for (path, line, _, kind, _), count in sorted(hits.items()):
+        if path not in texts:
+            with open(path, encoding="utf-8", errors="replace") as handle:
+                texts[path] = handle.read().splitlines()
+        text = texts[path][line - 1] if 0 < line <= len(texts[path]) else ""
+        row = table.setdefault(path, {"line": [0, 0], "branch": [0, 0], "excluded": 0})
+        rule = next((rule for rule in exclusions if fnmatch.fnmatch(path, rule[0])
+                     and rule[1] in (0, line) and (rule[2] == "*" or rule[2] in text)), None)
         if rule:
             used[rule[4]] += 1
             row["excluded"] += 1
             continue
         row[kind][1] += 1
-        if count:
-            row[kind][0] += 1
-        else:
+        row[kind][0] += bool(count)
+        if not count:
             missed.append(f"{path}:{line}: {kind}: {text.strip()}")
-    stale = [rule for rule in exclusions if not used[rule[4]]]
-    return table, missed, stale, used
+    return table, missed, [rule for rule in exclusions if not used[rule[4]]]
 
 
 def percent(pair):
     return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+
+def format_table(table):
+    """Rows of the table per file and the totals."""
+    total = {kind: [sum(row[kind][i] for row in table.values()) for i in (0, 1)]
+             for kind in TYPES}
+    width = max(len(path) for path in table)
+    rule = f"{'-' * width}  {'-' * 18}  {'-' * 18}  {'-' * 4}"
+    rows = [f"{'Unit':<{width}}  {'Lines':>18}  {'Branches':>18}  {'Excl':>4}", rule]
+
+    def cells(pair):
+        return f"{pair[0]:>6} /{pair[1]:>6} {percent(pair):5.1f}%"
+
+    for path in sorted(table):
+        row = table[path]
+        if row["line"][1] + row["branch"][1] + row["excluded"]:
+            rows.append(f"{path:<{width}}  {cells(row['line'])}  {cells(row['branch'])}  "
+                        f"{row['excluded']:>4}")
+    rows += [rule, f"{'Total':<{width}}  {cells(total['line'])}  {cells(total['branch'])}  "
+             f"{sum(row['excluded'] for row in table.values()):>4}"]
+    return rows, total
 
 
 # =============================================================================
@@ -411,154 +322,128 @@ def percent(pair):
 # =============================================================================
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    # The commands take the fields in braces that build, run and main fill in
+    parser = argparse.ArgumentParser(description="Line, branch and cover point coverage.")
     parser.add_argument("names", nargs="*", help="tests to run (all CI tests if none)")
-    parser.add_argument("--list", default="dv/tests.list")
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--build", required=True,
-                        help="build command with {top}, {filelist}, {obj} and {threads}")
-    parser.add_argument("--run", required=True,
-                        help="run command with {binary}, {seed}, {reset}, {data} and {plusargs}")
-    parser.add_argument("--merge", required=True, help="merge command with {merged} and {inputs}")
-    parser.add_argument("--annotate", default="", help="annotate command with {folder} and {merged}")
-    parser.add_argument("--fail-pattern", default=r"^(%Error|%Fatal|ERROR:|FATAL:)")
-    parser.add_argument("--target", type=float, required=True, help="percent of lines and branches")
-    parser.add_argument("--covers", default="dv/coverage", help="folder of the cover bind files")
-    parser.add_argument("--cover-waivers", default="dv/coverage/cover_waivers.txt")
-    parser.add_argument("--left-out", default="dv/coverage/left_out.txt",
-                        help="CI tests not run by the coverage run, each with its reason")
-    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    parser.add_argument("--build-threads", type=int, default=2)
-    parser.add_argument("--timeout", type=float, default=600.0)
-    parser.add_argument("--build-timeout", type=float, default=900.0)
+    for name in ("--list", "--out", "--exclusions", "--covers", "--cover-waivers", "--build",
+                 "--run", "--merge", "--annotate"):
+        parser.add_argument(name, required=True)
+    for name in ("--target", "--timeout", "--build-timeout"):
+        parser.add_argument(name, type=float, required=True)
+    parser.add_argument("--jobs", type=int, required=True)
     args = parser.parse_args()
 
+    # The named tests, or the CI tests less the known issues and those left out
     start = time.monotonic()
     tests = read_list(args.list)
+    skipped = []
+    left_out = {}
     if args.names:
         unknown = set(args.names) - {test.name for test in tests}
-        if unknown:
-            sys.exit(f"not in {args.list}: {' '.join(sorted(unknown))}")
         tests = [test for test in tests if test.name in args.names]
     else:
+        skipped = [test for test in tests if test.group == "ci" and test.known]
         tests = [test for test in tests if test.group == "ci" and not test.known]
-    skipped = [] if args.names else [t for t in read_list(args.list) if t.group == "ci" and t.known]
-    left_out = {} if args.names else read_left_out(args.left_out)
-    unknown = set(left_out) - {test.name for test in tests}
+        left_out = {test: reason for test, reason, _ in read_rows(LEFT_OUT, "test | reason")}
+        unknown = set(left_out) - {test.name for test in tests}
+        tests = [test for test in tests if test.name not in left_out]
     if unknown:
-        sys.exit(f"{args.left_out}: not CI tests of {args.list}: {' '.join(sorted(unknown))}")
-    tests = [test for test in tests if test.name not in left_out]
+        sys.exit(f"not CI tests of {args.list}: {' '.join(sorted(unknown))}")
     if not tests:
-        print("coverage: no tests selected")
-        return 1
-    points = cover_points(args)
-    read_waivers(args.cover_waivers)
+        sys.exit("coverage: no tests selected")
+    files, points = bind_files(args)
+    exclusions = read_exclusions(args.exclusions)
+    read_rows(args.cover_waivers, "cover point | reason")
     for folder in ("obj", "data", "logs"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
-    # Builds, with the tests of each build started as soon as it is built.
-    # The top-level, node and wlock testbenches take longest to build, so
-    # they go first.
+    # Each test starts as soon as its build is done. The top-level, node and
+    # wlock testbenches take longest to build, so they go first.
     failures = []
+    passed = []
+    failed = []
     keys = sorted({(test.top, test.filelist) for test in tests},
                   key=lambda key: (not key[1].startswith(("dv/tb/", "dv/unit/node/", "dv/wlock/tb/")),
                                    key))
-    built = set()
-    passed = []
-    failed = []
-    seconds_of = {}
-    workers = max(1, args.jobs // max(1, args.build_threads))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
-        builds = [build_pool.submit(build, key, args) for key in keys]
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // BUILD_THREADS)) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as run_pool:
         runs = []
-        for done in concurrent.futures.as_completed(builds):
+        for done in concurrent.futures.as_completed(
+                [build_pool.submit(build, key, args, files) for key in keys]):
             key, reason, seconds = done.result()
             if reason:
                 failures.append(f"build {key[0]} ({key[1]}): {reason}")
-                print(f"FAIL   build {key[0]} ({key[1]}): {reason}")
-            else:
-                built.add(key)
-                print(f"BUILT  {key[0]} ({key[1]}, {seconds:.0f} s)")
-                runs += [run_pool.submit(run, test, args) for test in tests
-                         if (test.top, test.filelist) == key]
-            sys.stdout.flush()
+                print(f"FAIL   build {key[0]} ({key[1]}): {reason}", flush=True)
+                continue
+            print(f"BUILT  {key[0]} ({key[1]}, {seconds:.0f} s)", flush=True)
+            runs += [run_pool.submit(run, test, args) for test in tests
+                     if (test.top, test.filelist) == key]
         for done in concurrent.futures.as_completed(runs):
             test, reason, seconds = done.result()
-            seconds_of[test.name] = seconds
             if reason:
                 failed.append(test)
                 failures.append(f"{test.name}: {reason}")
                 print(f"FAIL   {test.name}: {reason} "
-                      f"(log {os.path.join(args.out, 'logs', test.name + '.log')})")
+                      f"(log {os.path.join(args.out, 'logs', test.name + '.log')})", flush=True)
             else:
                 passed.append(test)
-                print(f"PASS   {test.name} ({seconds:.1f} s)")
-            sys.stdout.flush()
-
-    for test in tests:
-        if (test.top, test.filelist) not in built:
-            failures.append(f"{test.name}: not run, its build failed")
-    order = {test.name: index for index, test in enumerate(tests)}
-    passed.sort(key=lambda test: order[test.name])
-    failed.sort(key=lambda test: order[test.name])
-
-    # A test that fails from a random start is run once more from an all-zero
-    # start. Its figures are shown apart and never count toward the target.
-    rerun = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for test, reason, seconds in pool.map(lambda test: run(test, args, ZERO_START), failed):
-            if reason:
-                print(f"FAIL   {test.name} from a zero start: {reason}")
-            else:
-                rerun.append(test)
-                print(f"PASS   {test.name} from a zero start ({seconds:.1f} s)")
-            sys.stdout.flush()
-
-    # Merge and fold
-    files = rtl_files()
-    exclusions = read_exclusions(args.exclusions)
-    data_files = [data_of(test, args, RANDOM_START) for test in passed]
-    if not data_files:
-        print("coverage: no coverage data, so no figures")
+                print(f"PASS   {test.name} ({seconds:.1f} s)", flush=True)
+    built = {(test.top, test.filelist) for test in passed + failed}
+    failures += [f"{test.name}: not run, its build failed" for test in tests
+                 if (test.top, test.filelist) not in built]
+    passed.sort(key=tests.index)
+    failed.sort(key=tests.index)
+    if not passed:
+        print("coverage: no test passed, so no figures")
         return 1
-    merged = merge(args, "merged", data_files)
-    if not merged:
+
+    # Merge, annotate and fold
+    merged = os.path.join(args.out, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    inputs = " ".join(sorted(data_of(test, args) for test in passed))
+    if run_logged(shlex.split(args.merge.format(merged=merged, inputs=inputs)),
+                  os.path.join(args.out, "merged.log"), 600) != 0 or not os.path.isfile(merged):
+        print(f"coverage: merge failed (log {os.path.join(args.out, 'merged.log')})")
         return 1
-    if args.annotate:
-        command = shlex.split(args.annotate.format(folder=os.path.join(args.out, "annotated"),
-                                                   merged=merged))
-        run_logged(command, os.path.join(args.out, "annotate.log"), 600)
-    table, missed, stale, _ = summarize(merged, exclusions, files)
+    run_logged(shlex.split(args.annotate.format(folder=os.path.join(args.out, "annotated"),
+                                                merged=merged)),
+               os.path.join(args.out, "annotate.log"), 600)
+    rtl = []
+    for path in RTL_LISTS:
+        if not os.path.isfile(path):
+            sys.exit(f"file list {path} is missing")
+        rtl += [source for source in sources(path) if source.endswith(".sv") and source not in rtl]
+    table, missed, stale = summarize(merged, exclusions, rtl)
 
     # Every module of the shipped builds must be read by a build whose test
-    # passed. One without points there is structural (instances only).
-    read = files_read(args, passed)
-    structural = []
-    for path in files:
-        row = table[path]
-        if row["line"][1] + row["branch"][1] + row["excluded"] == 0:
+    # passed. One without points there holds instances only.
+    read = set()
+    for test in passed:
+        for path in glob.glob(os.path.join(folder_of(test.top, test.filelist, args), "*__ver.d")):
             with open(path, encoding="utf-8") as handle:
-                if not re.search(r"^\s*module\b", handle.read(), re.MULTILINE):
-                    continue
-            if path in read:
-                structural.append(path)
-            else:
-                failures.append(f"{path}: no test that passed builds it")
+                read.update(word for word in handle.read().split() if word.startswith("rtl/"))
+    structural = []
+    for path in rtl:
+        if table[path]["line"][1] + table[path]["branch"][1] + table[path]["excluded"]:
+            continue
+        with open(path, encoding="utf-8") as handle:
+            if not re.search(r"^\s*module\b", handle.read(), re.MULTILINE):
+                continue
+        if path in read:
+            structural.append(path)
+        else:
+            failures.append(f"{path}: no test that passed builds it")
 
+    failures += [f"{args.exclusions}:{rule[4]}: exclusion matches no point" for rule in stale]
     rows, total = format_table(table)
     verdicts = []
     for kind in TYPES:
         figure = percent(total[kind])
-        if figure < args.target:
-            verdicts.append(f"MISS   {kind} coverage {figure:.1f}% is below the target of "
-                            f"{args.target:.0f}%")
-        else:
-            verdicts.append(f"MET    {kind} coverage {figure:.1f}% meets the target of "
-                            f"{args.target:.0f}%")
-    for rule in stale:
-        failures.append(f"{args.exclusions}:{rule[4]}: exclusion matches no point")
+        verdicts.append(f"MISS   {kind} coverage {figure:.1f}% is below the target of "
+                        f"{args.target:.0f}%" if figure < args.target else
+                        f"MET    {kind} coverage {figure:.1f}% meets the target of "
+                        f"{args.target:.0f}%")
 
     # Cover points of the test plan, from the same passing tests
     cover_rows, cover_failures, (hit, waived, count), rtl_covers = \
@@ -572,8 +457,9 @@ def main():
         handle.write("\n".join(cover_report) + "\n\nCover statements of the RTL, "
                      "not part of the target:\n" + "\n".join(rtl_covers) + "\n")
 
-    report = ["Tests passed from a random start: " + " ".join(t.name for t in passed),
-              "Tests failed from a random start: " + (" ".join(t.name for t in failed) or "none"),
+    report = ["Tests passed from a random start: " + " ".join(test.name for test in passed),
+              "Tests failed from a random start: " +
+              (" ".join(test.name for test in failed) or "none"),
               "CI tests not run (known issues): " +
               (" ".join(test.name for test in skipped) or "none"),
               "CI tests left out of the coverage run: " +
@@ -581,16 +467,6 @@ def main():
               "Modules without points (instances only): " + (" ".join(structural) or "none"),
               "", "Figures from the tests that passed from a random start:", "", *rows, "",
               *cover_report, "", *verdicts]
-
-    if rerun:
-        extra = merge(args, "merged_zero", data_files +
-                      [data_of(test, args, ZERO_START) for test in rerun])
-        if extra:
-            extra_table, _, _, _ = summarize(extra, exclusions, files)
-            extra_rows, _ = format_table(extra_table)
-            report += ["", "Figures with the reruns from a zero start of " +
-                       " ".join(test.name for test in rerun) + ", outside the target:", "",
-                       *extra_rows]
     if failures:
         report += ["", "Failures:", *failures]
     report_text = "\n".join(report) + "\n"
@@ -602,56 +478,7 @@ def main():
     print(report_text, end="")
     print(f"coverage: {len(missed)} points missed, listed in "
           f"{os.path.join(args.out, 'missed.txt')}; {time.monotonic() - start:.0f} s")
-    if failures or any(verdict.startswith("MISS") for verdict in verdicts):
-        return 1
-    return 0
-
-
-def files_read(args, tests):
-    """Sources read by the builds of the given tests, from the dependency
-    files that the builds leave."""
-    read = set()
-    for test in tests:
-        folder = os.path.dirname(binary_of(test, args))
-        for path in glob.glob(os.path.join(folder, "*__ver.d")):
-            with open(path, encoding="utf-8") as handle:
-                read.update(word for word in handle.read().split() if word.startswith("rtl/"))
-    return read
-
-
-def merge(args, name, data_files):
-    """Merges coverage data files. Returns the merged file, or None."""
-    merged = os.path.join(args.out, name + ".dat")
-    log_path = os.path.join(args.out, name + ".log")
-    command = shlex.split(args.merge.format(merged=merged, inputs=" ".join(sorted(data_files))))
-    if os.path.exists(merged):
-        os.remove(merged)
-    if run_logged(command, log_path, 600) != 0 or not os.path.isfile(merged):
-        print(f"coverage: merge failed (log {log_path})")
-        return None
-    return merged
-
-
-def format_table(table):
-    """Rows of the per-unit table and the totals."""
-    total = {kind: [sum(row[kind][i] for row in table.values()) for i in (0, 1)]
-             for kind in TYPES}
-    width = max(len(path) for path in table)
-    rule = f"{'-' * width}  {'-' * 18}  {'-' * 18}  {'-' * 4}"
-    rows = [f"{'Unit':<{width}}  {'Lines':>18}  {'Branches':>18}  {'Excl':>4}", rule]
-
-    def cells(pair):
-        return f"{pair[0]:>6} /{pair[1]:>6} {percent(pair):5.1f}%"
-
-    for path in sorted(table):
-        row = table[path]
-        if row["line"][1] + row["branch"][1] + row["excluded"] == 0:
-            continue
-        rows.append(f"{path:<{width}}  {cells(row['line'])}  {cells(row['branch'])}  "
-                    f"{row['excluded']:>4}")
-    rows += [rule, f"{'Total':<{width}}  {cells(total['line'])}  {cells(total['branch'])}  "
-             f"{sum(row['excluded'] for row in table.values()):>4}"]
-    return rows, total
+    return 1 if failures or any(verdict.startswith("MISS") for verdict in verdicts) else 0
 
 
 if __name__ == "__main__":
