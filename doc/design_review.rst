@@ -421,8 +421,9 @@ from which the specification was written. The specification (Marengo-PSN
 Wavelength-Lock Controller Specification) was then reviewed on its own, by
 working concrete cases through its cycle rules and recomputing the loop
 figures of the reset profile on the ring model of its Targets section. Those
-findings are WS-01 to WS-13. WS-14 was found by a top-level test. Section
-names in the Fix column are those of that specification.
+findings are WS-01 to WS-13. WS-14 was found by a top-level test. The
+review of release 1.1 found WR-01 to WR-04. Section names in the Fix column
+are those of that specification.
 
 The findings of the plan review are listed below.
 
@@ -576,9 +577,9 @@ The findings of the specification review are listed below.
        and the power above the loss limit, so a channel stays LOCKED while
        far off.
      - low
-     - None. The unlock and loss rules are those of the plan. The case is
-       listed in the known issues of the verification document.
-     - not applicable
+     - None at first, because the unlock and loss rules were those of the
+       plan. Fixed by WR-02.
+     - ``wlock_false_lock_jump``
    * - WS-13
      - The 24-cycle window bound holds only with at most one ADC response in
        any ``SLOT_CYCLES`` cycles.
@@ -593,3 +594,147 @@ The findings of the specification review are listed below.
        only in its last cycle ("Frame").
      - ``wlock_poll_starve`` (60 frames of back-to-back reads, 60 requests,
        no skip), the ``wlock_sched`` proof
+
+The findings of the release 1.1 review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WR-01
+     - With the reset sweep range, the whole code range, a sweep runs on to
+       ``SWEEP_STOP`` and the move back to the peak takes about 190
+       updates, so 5 channels miss the Acquisition target of 32 updates from
+       the end of their sweep.
+     - medium
+     - A sweep ends at its first resonance: once the held peak has reached
+       ``MIN_PEAK``, the first step whose power is below half of it ends the
+       sweep and the move to the peak begins ("Sweep"). A sweep that
+       reaches ``SWEEP_STOP`` ends as before. The comparisons are registered
+       a stage ahead of the mode stage.
+     - ``wlock_sweep_first_peak``, ``wlock_sweep_falling_start``,
+       ``wlock_sweep_two_peaks``, ``wlock_acquire_reset_small``
+   * - WR-02
+     - A LOCKED channel detuned by about 330 to 677 codes keeps ``|e|``
+       below ``UNLOCK_THRESH``, where the error is quantized to zero in the
+       tail, and its power above the loss limit of an eighth of the peak, so
+       it stays LOCKED with its bias far off the resonance (WS-12).
+     - medium
+     - The reset ``LOSS_SHIFT`` is 1, a loss limit of half the peak power
+       ("Servo Profiles"). A resonance jump of more than FWHM/2 takes the
+       channel out of LOCKED with the UNLOCKED event, by a re-acquisition
+       within ``LOSS_COUNT`` + 1 updates above 7/8 FWHM and by the unlock
+       rule below it, where the servo pulls the bias back before the loss
+       run is full ("Targets").
+     - ``wlock_false_lock_jump``
+   * - WR-03
+     - A LOCKED channel that enters FAULT on an empty window at an update
+       start, or on ``MISS_LIMIT`` missing samples, sets neither UNLOCKED
+       nor its lock-loss count, so software sees no loss of lock.
+     - medium
+     - Every exit from LOCKED made by a sample or missing-sample event is a
+       loss of lock, which sets UNLOCKED and counts one lock loss. Exits by
+       a command or by hold do neither ("Loss of Lock").
+     - ``wlock_unlock_on_fault``
+   * - WR-04
+     - Synthesis met the clock by +1.0 ps on the path from ``dac_ready_i``
+       through the round-robin pick into the code table, and changes
+       elsewhere in the text moved the report by tens of picoseconds.
+     - medium
+     - The DAC port register loads only while empty, so ``dac_ready_i``
+       reaches its valid flop alone, at the cost of one empty cycle after
+       each transfer ("Code Table", "Cycle Timing"). The paths next in line
+       were cut as well: the servo's gains are shifted ahead of the
+       products, whose row selects come registered from the error stage,
+       the mode stage's power comparisons are registered at S3, and an
+       unchanged output code is stored again without a compare.
+     - ``wlock_dac_ready_latency``, and ``make synth-mpsn_wlock`` (worst
+       slack +65.0 ps in three runs)
+
+Laser-Array Safety Monitor
+==========================
+
+The plan of the laser-array safety monitor was reviewed in the same way
+before design work, and its findings LS-01 to LS-05 are fixed in the plan
+from which the specification (Marengo-PSN Laser-Array Safety Monitor
+Specification) was written. Section names in the Fix column are those of
+that specification.
+
+The findings of the plan review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LS-01
+     - An interlock pulse reached the core at the edge of an accepted ENABLE
+       of an OFF laser. The global fault took only lasers that were not OFF
+       into FAULT, so the laser entered STARTING and ran, once the catcher
+       had cleared, with INTERLOCK latched and no CLEAR_GLOBAL. An
+       over-limit sample completing at the edge of an accepted CLEAR lost
+       its cause in the same way.
+     - high
+     - A cause latching at an edge beats any command decided for that edge.
+       A laser enabled at the edge of a global rise enters FAULT with
+       GLOBAL, and a CLEAR clears the older causes only, so the laser stays
+       in FAULT with the new one ("States", "Causes", "Meeting Rules").
+     - ``lsafe_ls01_offsets`` (ENABLE and CLEAR at offsets -4 to +4 cycles
+       from the interlock rise and from edge 4 of an over-power sample),
+       ``lsafe_meet``, ``lsafe_random_1`` to ``_3``
+   * - LS-02
+     - Lasers 0 to 3 share a group and laser 0 has scope GROUP. Laser 0
+       trips while lasers 2 and 3 are OFF. The spread acted once, so ENABLE
+       of lasers 2 and 3 and CLEAR of laser 1 were accepted with laser 0
+       still in FAULT. The other lasers also fell 3 to 5 cycles after the
+       tripped one, since the trip reaches the core through a synchronizer.
+     - high
+     - A group, or the whole array, is held from registered state while a
+       hold source of scope GROUP or ALL is in FAULT. ENABLE of a held laser
+       is refused, a GROUP fault cannot be cleared while held, and a GROUP
+       fault never spreads again. The spread target counts one edge from
+       the source's cause latching and five cycles from the trip line
+       falling ("Spread by Scope", "Targets").
+     - ``lsafe_ls02_hold``, ``lsafe_scope``, ``lsafe_target_spread``,
+       ``lsafe_target_spread_wide`` (one edge from the cause, five cycles
+       from the trip line)
+   * - LS-03
+     - The key lock guarded every register but state, causes and samples,
+       the lock register among them. The lock could not be opened, a laser
+       could not be disabled with the lock closed, and a level interrupt
+       could not be acknowledged.
+     - medium
+     - ``LOCK``, DISABLE, the write-one-to-clear events, ``IRQ_ENABLE`` and
+       the counters are always writable. The key value opens the lock and
+       any other value closes it ("Key Lock").
+     - ``lsafe_ls03_lock``, ``lsafe_lock``
+   * - LS-04
+     - With ``ref_clk_i`` at 25 MHz the core watch started within 3 core
+       cycles of reset, while the reference domain sent its first toggle 35
+       to 72 core cycles later. A tight reset limit raised REF_CLOCK after
+       nearly every reset, and CLOCK had the same start-up offset.
+     - medium
+     - The reset limits cover the start-up time and one toggle at every
+       allowed ratio: ``CLK_LIMIT`` 64 reference cycles and ``REF_LIMIT``
+       128 core cycles. No watch waits for a first toggle ("Resets",
+       "Global Faults").
+     - ``lsafe_ls04_reset_ratio`` (eight resets at 25 and 112.5 MHz),
+       ``lsafe_target_startup`` (18 resets at six ratios)
+   * - LS-05
+     - With ``clk_i`` stopped the reference-domain latch turned every laser
+       off, but ``fault_o`` came from a core register that cannot change
+       without ``clk_i``, so the lasers went dark with no fault reported.
+     - medium
+     - ``fault_o`` is the OR, in a gate cell, of the core fault register and
+       the reference-domain CLOCK latch ("Events, Record and Interrupt").
+     - ``lsafe_ls05_fault_stopped``, ``lsafe_target_clk_stop``,
+       ``lsafe_reset_domains``

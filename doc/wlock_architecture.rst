@@ -48,7 +48,8 @@ S0     admission, event before window operation, context RAM read
 S1     context word, profile of the channel, window read data and
        configuration write
 S2     demodulator, registered
-S3-S6  servo, four stages, used at an update end
+S3-S6  servo, four stages, used at an update end, and at S3 the
+       power comparisons of the mode stage
 S7     mode control, registered
 S8     write-back: context RAM, code table, status, class, token,
        window answer
@@ -69,6 +70,28 @@ than after it. The scheduler registers the channels of a response and of a
 transfer decoded, matches a response per channel, keeps a flag for each
 timer at zero, and keeps the event FIFO's level one-hot, so that the late
 push decisions only select among values computed ahead.
+
+The power comparisons of the mode stage are formed at S3 from the
+demodulator's registered context and carried beside the servo as flags
+(``power_flags_t``): a sweep step's power above the held peak, below half of
+it with the peak at ``MIN_PEAK``, the peak found, and an update's mean power
+below the loss limit. The mode stage then only selects on registered bits,
+to end a sweep at its first resonance and to count a loss run. It also
+stores an output code that has not changed, so that the compare with the
+last code written only decides the code table write.
+
+Each gain of the servo is moved up by 31 less its shift in the error stage,
+so that bits 62 to 31 of the 63-bit product are the shifted term and no
+shifter follows the multiplier. The radix-4 digits of the error are chosen
+beside its saturation and registered, and each product has its own copy of
+them for every 16 columns, so the product stage starts from registered row
+selects of limited fan-out.
+
+The DAC port register of the code table loads only while it is empty, so
+``dac_ready_i`` drives the port's valid flop alone. The round-robin pick,
+the pending bits and the pointer after the last channel offered depend on
+registers only, at the cost of one empty cycle on the port after each
+transfer.
 
 The profile of a channel is read at S1 from the live profile registers and
 carried with the operation. A window read returns the context word at S1.

@@ -183,7 +183,7 @@ Offset  Name           Reset         Fields
 0x08    ``DITHER``     0x4221_0020   [15:0] ``A``, [19:16] ``B``, [22:20] ``K_LOG2``, [26:24] ``N_LOG2``, [31:28] ``ERR_SHIFT``
 0x0C    ``LOCK``       0x0004_0058   [15:0] ``LOCK_THRESH``, [23:16] ``LOCK_COUNT``
 0x10    ``UNLOCK``     0x0003_012C   [15:0] ``UNLOCK_THRESH``, [23:16] ``UNLOCK_COUNT``
-0x14    ``LOSS``       0x0008_0403   [3:0] ``LOSS_SHIFT``, [15:8] ``LOSS_COUNT``, [23:16] ``RAIL_COUNT``
+0x14    ``LOSS``       0x0008_0401   [3:0] ``LOSS_SHIFT``, [15:8] ``LOSS_COUNT``, [23:16] ``RAIL_COUNT``
 0x18    ``MOTION``     0x0008_0040   [15:0] ``SLEW``, [31:16] ``MOVE_STEP``
 0x1C    ``SWEEP``      0x01F4_0020   [15:0] ``SWEEP_STEP``, [31:16] ``MIN_PEAK``
 0x20    ``LIMITS``     0x0000_0803   [7:0] ``REACQ_LIMIT``, [15:8] ``MISS_LIMIT``
@@ -194,7 +194,11 @@ K = 2^``K_LOG2`` and N = 2^``N_LOG2``. A count of zero in ``LOCK_COUNT``,
 compared with ``REACQ_LIMIT`` and ``MISS_LIMIT`` by "exceeds", and runs hold
 at 255, so a limit of 255 turns its check off.
 The reset profile gives A = 32, B = 1, K = 4, N = 4 and an update of
-F = 2N(B+K) = 40 samples of each channel, one a frame.
+F = 2N(B+K) = 40 samples of each channel, one a frame. Its ``LOSS_SHIFT`` of
+1 sets the loss limit at half the peak power. On the ring of the Targets
+section the mean power over a dither period falls below half the peak at a
+detuning of about FWHM/2, so a channel whose resonance has moved much
+further than that from its bias cannot stay LOCKED.
 
 The following limits must be kept by software, because the block does not
 check them. With the 5 % thermal crosstalk between neighbouring rings, a
@@ -217,8 +221,8 @@ set by the engine and cleared by writing one.
 Bit  Name             Set when
 ===  ===============  ====================================================
 0    ``LOCKED``       the channel enters LOCKED
-1    ``UNLOCKED``     the channel leaves LOCKED by the unlock rule or a
-                      re-acquisition
+1    ``UNLOCKED``     a loss of lock, where the channel leaves LOCKED
+                      other than by a command or by hold
 2    ``REACQUIRE``    a re-acquisition starts or a sweep fails
 3    ``FAULT``        the channel enters FAULT
 ===  ===============  ====================================================
@@ -395,8 +399,11 @@ The code table holds the latest code of each channel and a pending bit. An
 engine operation that changes a channel's output code writes the new code
 there at once, replacing a pending one. Pending codes are offered on the
 DAC port in round-robin order of channel number, starting after the channel
-last offered. A code offered on the port stays there until taken, and a
-newer code of that channel is offered after it. The table never overflows
+last offered. The port register loads only in a cycle in which it is empty,
+and a transfer empties it for the next cycle, so ``dac_ready_i`` never
+decides which code leaves the table. A code offered on the port stays there
+until taken, and a newer code of that channel is offered after it. The port
+carries at most one code every two cycles. The table never overflows
 and the engine never waits for it. A stalled DAC port therefore only skips
 slots, by rule 2 of the skip list, and never counts as a missing sample.
 
@@ -517,15 +524,32 @@ selected at the update end.
    the cause, the lock run and the unlock run.
 #. Otherwise, in LOCKED, the unlock run is incremented when
    ``|e|`` > ``UNLOCK_THRESH``, else cleared. An unlock run at ``UNLOCK_COUNT``
-   enters LOCKING, sets the UNLOCKED event, increments the lock losses and
-   clears the lock and unlock runs.
+   enters LOCKING, a loss of lock, and clears the lock and unlock runs.
 #. A channel still in LOCKING or LOCKED starts its next update.
 
-A re-acquisition sets the REACQUIRE event, and from LOCKED also the UNLOCKED
-event and one lock loss. It increments the re-acquisition total and run,
-sets the cause and clears the loss, rail, lock and unlock runs. When the run
-then exceeds ``REACQ_LIMIT`` the channel enters FAULT with reason SIGNAL for
-cause loss or RAIL for cause rail. Otherwise it enters QUEUED.
+A re-acquisition sets the REACQUIRE event, increments the re-acquisition
+total and run, sets the cause and clears the loss, rail, lock and unlock
+runs. When the run then exceeds ``REACQ_LIMIT`` the channel enters FAULT
+with reason SIGNAL for cause loss or RAIL for cause rail. Otherwise it
+enters QUEUED. A re-acquisition from LOCKED is a loss of lock.
+
+Loss of Lock
+------------
+
+Every exit from LOCKED in the operation of a sample or missing-sample event
+is a loss of lock, whatever mode follows. These exits are listed below.
+
+- The unlock rule, into LOCKING.
+- A re-acquisition, into QUEUED or FAULT.
+- FAULT with reason RAIL, for a window found empty by the servo at the
+  update end or by the start of the next update.
+- FAULT with reason ADC, for a missing-sample run above ``MISS_LIMIT``.
+
+A loss of lock sets the UNLOCKED event and increments the lock losses by
+one, in the operation of the exit and beside that exit's own events
+(REACQUIRE, FAULT). An exit asked for by a command (DISABLE, HOLD, MANUAL)
+or by ``hold_i`` (HOLD entered at a tick) is not a loss of lock and does
+neither. No other operation sets UNLOCKED or counts a lock loss.
 
 Sweep
 -----
@@ -533,16 +557,32 @@ Sweep
 A sweep starts when the move to ``SWEEP_START`` arrives, at the code the move
 arrived at. The peak power, both accumulators, the phase count and the
 period are cleared, the plus phase is set, the peak code is set to that
-code, and A, B, K and N latched. At
-each step the bias is held for B + K good samples, of which the last K are
-added to the power accumulator. At the end of a step the step power is the
-accumulator >> ``K_LOG2``. If it exceeds the peak power, it becomes the peak
-power and the bias the peak code. The accumulator is then cleared, and the
-bias moves up by ``SWEEP_STEP`` unless that passes ``SWEEP_STOP`` or 0xFFFF,
-which ends the sweep.
+code, and A, B, K and N latched. At each step the bias is held for B + K
+good samples, of which the last K are added to the power accumulator. The
+step ends with its last good sample, and the operation of that sample
+decides the whole step end as follows, where p is the step power and P the
+peak power held before the step.
 
-At the end of a sweep, a peak power of at least ``MIN_PEAK`` starts a move to
-the peak code, which ends in LOCKING. Otherwise the sweep has failed. A
+#. p is the power accumulator >> ``K_LOG2``, and the accumulator is
+   cleared.
+#. If p > P, p becomes the peak power and the bias the peak code. The peak
+   code is therefore the bias of the first step that reached the highest
+   power, and a later step of equal power does not move it.
+#. The sweep ends at the first resonance when P >= ``MIN_PEAK`` and
+   p < (P >> 1), both with ``MIN_PEAK`` of the channel's profile in that
+   operation. Half the peak is P shifted right by one bit, rounded down,
+   and the comparison is strict, so with P = 3,000 the sweep ends at the
+   first step whose power is 1,499 or less. The bias of that step is not
+   stepped further.
+#. Otherwise the bias moves up by ``SWEEP_STEP``, unless that passes
+   ``SWEEP_STOP`` or 0xFFFF, which ends the sweep at the range end.
+
+A sweep that ends at the first resonance has a peak power of at least
+``MIN_PEAK`` and a peak code below the bias, so the move back to the peak
+spans about one resonance width and not the rest of the sweep range. At
+the end of a sweep, by either rule, a peak power of at least ``MIN_PEAK``
+starts a move to the peak code in the same operation, which ends in
+LOCKING. Otherwise the sweep has failed. A
 failed sweep sets the REACQUIRE event, increments the re-acquisition total
 and run and releases the token. When the run exceeds ``REACQ_LIMIT`` the
 channel enters FAULT with reason SIGNAL for cause loss, RAIL for cause rail
@@ -701,10 +741,14 @@ and ``penable_i`` are first both high.
    and for a discarded request until it ends. A window operation makes its
    channel busy from its entering cycle to its write-back.
 #. A code written at write-back w is pending from cycle w+1. The DAC port
-   register loads in every cycle in which it is empty or transfers, taking
-   the first pending channel after the one it last offered, in channel
-   order. A code pending in cycle w+1 with an idle port is therefore
-   offered from cycle w+2. After reset the search starts at channel 0.
+   register loads in every cycle in which it is empty (``dac_valid_o`` low),
+   taking the first pending channel after the one it last offered, in
+   channel order, by the pending bits of that cycle. A code pending in cycle
+   w+1 with an idle port is therefore offered from cycle w+2. A transfer in
+   cycle t leaves the port empty in cycle t+1, so the next code is offered
+   from cycle t+2 at the earliest, with ``dac_valid_o`` low in cycle t+1.
+   This is one cycle later than a port that reloads in its transfer cycle.
+   After reset the search starts at channel 0.
 
 The output latencies are listed below, counted from the write-back cycle w.
 
@@ -762,4 +806,11 @@ Range              lock and the accuracy target with the resonance 128 codes fro
                    the code range, and at 32,768
 Neighbours         a channel disabled and re-enabled between two locked neighbours leaves both
                    LOCKED
+Jump               a LOCKED channel whose resonance jumps by more than FWHM/2 from its bias
+                   leaves LOCKED with the UNLOCKED event and locks again. A jump of more than
+                   7/8 FWHM leaves by a re-acquisition within ``LOSS_COUNT`` + 1 updates of
+                   the jump and is LOCKED within 32 updates of the end of its new sweep. A
+                   smaller jump can be pulled back by the servo before the loss run is full,
+                   and then leaves by the unlock rule within 10 updates of the jump and is
+                   LOCKED again within 16 updates of leaving, without a sweep
 =================  ==============================================================================

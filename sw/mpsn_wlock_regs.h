@@ -66,6 +66,17 @@
 #define WLOCK_PROF_SWEEP              0x1Cu
 #define WLOCK_PROF_LIMITS             0x20u
 
+/* Reset value of every profile */
+#define WLOCK_PROF_GAIN_P_RESET       0x00000000u
+#define WLOCK_PROF_GAIN_I_RESET       0x00003200u
+#define WLOCK_PROF_DITHER_RESET       0x42210020u
+#define WLOCK_PROF_LOCK_RESET         0x00040058u
+#define WLOCK_PROF_UNLOCK_RESET       0x0003012Cu
+#define WLOCK_PROF_LOSS_RESET         0x00080401u
+#define WLOCK_PROF_MOTION_RESET       0x00080040u
+#define WLOCK_PROF_SWEEP_RESET        0x01F40020u
+#define WLOCK_PROF_LIMITS_RESET       0x00000803u
+
 #define WLOCK_GAIN(gain, shift)       (((unsigned)(gain) & 0xFFFFu) | (((unsigned)(shift) & 0x1Fu) << 16))
 #define WLOCK_DITHER(a, b, klog2, nlog2, err_shift)                 \
   (((unsigned)(a) & 0xFFFFu) | (((unsigned)(b) & 0xFu) << 16) |      \

@@ -86,7 +86,7 @@ module mpsn_wlock_dac
 
   assign upper = pending_q & after_q;
   assign pick = (upper != '0) ? (upper & ~lower_set(upper)) : (pending_q & ~lower_set(pending_q));
-  assign port_load = !port_valid_q || dac_ready_i;
+  assign port_load = !port_valid_q;
   assign taken = port_load ? pick : '0;
 
   always_comb begin
@@ -102,22 +102,30 @@ module mpsn_wlock_dac
   // DAC port
   // ===========================================================================
 
+  // The port loads only while empty, so dac_ready_i clears the valid flop
+  // and reaches nothing else. A transfer leaves the port empty for one cycle.
   chan_t port_chan_q;
   code_t port_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_valid_q <= 1'b0;
-      port_chan_q  <= '0;
-      port_code_q  <= '0;
-      after_q      <= '0;
     end else if (port_load) begin
       port_valid_q <= pending_q != '0;
-      if (pending_q != '0) begin
-        port_chan_q <= pick_chan;
-        port_code_q <= pick_code;
-        after_q     <= lower_set(pick);
-      end
+    end else if (dac_ready_i) begin
+      port_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_chan_q <= '0;
+      port_code_q <= '0;
+      after_q     <= '0;
+    end else if (port_load && (pending_q != '0)) begin
+      port_chan_q <= pick_chan;
+      port_code_q <= pick_code;
+      after_q     <= lower_set(pick);
     end
   end
 
@@ -151,7 +159,8 @@ module mpsn_wlock_dac
     `MPSN_ASSERT(a_write_range, wr_valid_i |-> wr_chan_i <= LastChan, clk_i, rst_ni)
   end
 
-  // An idle port takes a pending code at once
+  // An idle port takes a pending code at once, and a transfer empties it
   `MPSN_ASSERT(a_idle_loads, !dac_valid_o && (pending_q != '0) |=> dac_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_empty_after_transfer, dac_valid_o && dac_ready_i |=> !dac_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -419,6 +419,29 @@ module mpsn_wlock_engine
     servo_in.slew      = s3_profile_q.slew;
   end
 
+  // Power comparisons of a sweep step end and of an update end, for the
+  // mode stage. They are formed here from registers so that the mode stage
+  // only selects on them. The update's mean power is the servo's own.
+  power_flags_t       s3_power;
+  sample_t            s3_step_power;
+  sample_t            s3_peak_half;
+  logic         [3:0] s3_mean_shift;
+  sample_t            s3_mean_power;
+
+  assign s3_step_power = SampleW'(s3_ctx.st.acc_pwr >> s3_ctx.st.k_log2);
+  assign s3_peak_half  = s3_ctx.st.peak_power >> 1;
+  assign s3_mean_shift = 4'(s3_ctx.st.k_log2) + 4'(s3_ctx.st.n_log2) + 4'd1;
+  assign s3_mean_power = SampleW'(s3_ctx.st.acc_pwr >> s3_mean_shift);
+
+  always_comb begin
+    s3_power.step_peak = s3_step_power > s3_ctx.st.peak_power;
+    s3_power.step_fall  = (s3_ctx.st.peak_power >= s3_profile_q.min_peak) &&
+                          (s3_step_power < s3_peak_half);
+    s3_power.peak_found = s3_power.step_peak ? (s3_step_power >= s3_profile_q.min_peak) :
+                                               (s3_ctx.st.peak_power >= s3_profile_q.min_peak);
+    s3_power.power_lost = s3_mean_power < (s3_ctx.st.peak_power >> s3_profile_q.loss_shift);
+  end
+
   mpsn_wlock_servo u_servo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -438,6 +461,7 @@ module mpsn_wlock_engine
   stage_op_t    delay_op_q     [ServoStages];
   chan_ctx_t    delay_ctx_q    [ServoStages];
   demod_flags_t delay_flags_q  [ServoStages];
+  power_flags_t delay_power_q  [ServoStages];
   profile_t     delay_profile_q[ServoStages];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -447,6 +471,7 @@ module mpsn_wlock_engine
         delay_op_q[s]      <= '0;
         delay_ctx_q[s]     <= '0;
         delay_flags_q[s]   <= '0;
+        delay_power_q[s]   <= '0;
         delay_profile_q[s] <= '0;
       end
     end else begin
@@ -455,6 +480,7 @@ module mpsn_wlock_engine
         delay_op_q[0]      <= s3_op_q;
         delay_ctx_q[0]     <= s3_ctx;
         delay_flags_q[0]   <= s3_flags;
+        delay_power_q[0]   <= s3_power;
         delay_profile_q[0] <= s3_profile_q;
       end
       for (int s = 1; s < ServoStages; s++) begin
@@ -463,6 +489,7 @@ module mpsn_wlock_engine
           delay_op_q[s]      <= delay_op_q[s-1];
           delay_ctx_q[s]     <= delay_ctx_q[s-1];
           delay_flags_q[s]   <= delay_flags_q[s-1];
+          delay_power_q[s]   <= delay_power_q[s-1];
           delay_profile_q[s] <= delay_profile_q[s-1];
         end
       end
@@ -494,6 +521,7 @@ module mpsn_wlock_engine
       .cmd_i          (s7_cmd),
       .ctx_i          (delay_ctx_q[LastDelay]),
       .flags_i        (s7_flags),
+      .power_i        (delay_power_q[LastDelay]),
       .servo_i        (servo_out),
       .profile_i      (delay_profile_q[LastDelay]),
       .valid_o        (mode_valid),

@@ -19,6 +19,7 @@ module mpsn_wlock_mode
     // verilator lint_off UNUSEDSIGNAL
     input  demod_flags_t flags_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  power_flags_t power_i,
     input  servo_out_t   servo_i,
     // verilator lint_off UNUSEDSIGNAL
     input  profile_t     profile_i,
@@ -157,24 +158,23 @@ module mpsn_wlock_mode
   // Sweep step
   // ===========================================================================
 
+  // The comparisons of the step power come registered from S3. A step
+  // below half the held peak, once that peak has reached MIN_PEAK, ends the
+  // sweep at the first resonance.
   sample_t           step_power;
-  logic              step_peak;
   sample_t           peak_power;
   code_t             peak_code;
-  logic              peak_found;
   logic              peak_here;
   logic    [CodeW:0] sweep_next;
   logic              sweep_done;
 
   // The accumulator holds K kept samples, so the mean fits a sample
   assign step_power = SampleW'(now.acc_pwr >> now.k_log2);
-  assign step_peak  = step_power > now.peak_power;
-  assign peak_power = step_peak ? step_power : now.peak_power;
-  assign peak_code  = step_peak ? now.bias : now.peak_code;
-  assign peak_found = peak_power >= profile_i.min_peak;
-  assign peak_here  = step_peak || (now.peak_code == now.bias);
+  assign peak_power = power_i.step_peak ? step_power : now.peak_power;
+  assign peak_code  = power_i.step_peak ? now.bias : now.peak_code;
+  assign peak_here  = power_i.step_peak || (now.peak_code == now.bias);
   assign sweep_next = {1'b0, now.bias} + {1'b0, profile_i.sweep_step};
-  assign sweep_done = sweep_next > {1'b0, cfg.sweep_stop};
+  assign sweep_done = power_i.step_fall || (sweep_next > {1'b0, cfg.sweep_stop});
 
   // ===========================================================================
   // Update end runs
@@ -192,7 +192,7 @@ module mpsn_wlock_mode
   run_t lock_run;
   run_t unlock_run;
 
-  assign power_lost  = servo_i.power < (now.peak_power >> profile_i.loss_shift);
+  assign power_lost  = power_i.power_lost;
   assign error_small = servo_i.error_abs <= {1'b0, profile_i.lock_thresh};
   assign error_large = servo_i.error_abs > {1'b0, profile_i.unlock_thresh};
   assign loss_run    = power_lost ? run_step(now.loss_run) : '0;
@@ -235,6 +235,7 @@ module mpsn_wlock_mode
   fault_e      fault_reason;
   logic        token_release;
   code_t       code;
+  logic        code_live;
   logic        code_write;
 
   always_comb begin
@@ -281,7 +282,7 @@ module mpsn_wlock_mode
           state.acc_pwr    = '0;
           if (!sweep_done) begin
             state.bias = sweep_next[CodeW-1:0];
-          end else if (peak_found) begin
+          end else if (power_i.peak_found) begin
             move_go    = 1'b1;
             move_dest  = peak_code;
             move_asker = ModeLocking;
@@ -316,17 +317,13 @@ module mpsn_wlock_mode
             state.rail_run = rail_run;
             if (loss_hit || rail_hit) begin
               events[EvReacquire] = 1'b1;
-              if (now.mode == ModeLocked) begin
-                events[EvUnlocked] = 1'b1;
-                state.lock_losses  = total_step(now.lock_losses);
-              end
-              state.reacq       = reacq_run;
-              state.reacq_total = reacq_total;
-              state.cause       = loss_hit ? CauseLoss : CauseRail;
-              state.loss_run    = '0;
-              state.rail_run    = '0;
-              state.lock_run    = '0;
-              state.unlock_run  = '0;
+              state.reacq         = reacq_run;
+              state.reacq_total   = reacq_total;
+              state.cause         = loss_hit ? CauseLoss : CauseRail;
+              state.loss_run      = '0;
+              state.rail_run      = '0;
+              state.lock_run      = '0;
+              state.unlock_run    = '0;
               if (!reacq_over) begin
                 state.mode = ModeQueued;
               end else begin
@@ -350,11 +347,9 @@ module mpsn_wlock_mode
               latch_go         = 1'b1;
               start_go         = 1'b1;
               if (unlock_hit) begin
-                events[EvUnlocked] = 1'b1;
-                state.mode         = ModeLocking;
-                state.lock_losses  = total_step(now.lock_losses);
-                state.lock_run     = '0;
-                state.unlock_run   = '0;
+                state.mode       = ModeLocking;
+                state.lock_run   = '0;
+                state.unlock_run = '0;
               end
             end
           end
@@ -507,6 +502,13 @@ module mpsn_wlock_mode
       state.mode   = ModeHold;
     end
 
+    // Loss of lock, on every exit from LOCKED made by a sample event
+    if (kind_i inside {OpSample, OpMissing} && now.mode == ModeLocked &&
+        state.mode != ModeLocked) begin
+      events[EvUnlocked] = 1'b1;
+      state.lock_losses  = total_step(now.lock_losses);
+    end
+
     // Sweep token
     token_release = tick && grant_i && !grant_taken;
     if (state.token && !on_sweep_path(state.mode, state.asker)) begin
@@ -522,8 +524,11 @@ module mpsn_wlock_mode
     end else begin
       code = state.bias;
     end
-    code_write = (state.mode != ModeOff || arrive) && (!now.code_valid || code != now.code);
-    if (code_write) begin
+    // An unchanged code is stored again, which keeps the compare off the
+    // path into the context
+    code_live  = state.mode != ModeOff || arrive;
+    code_write = code_live && (!now.code_valid || code != now.code);
+    if (code_live) begin
       state.code       = code;
       state.code_valid = 1'b1;
     end
@@ -612,6 +617,7 @@ module mpsn_wlock_mode
   `MPSN_ASSERT(HeldChannelInHold, valid_o && written_held |-> !written_holdable, clk_i, rst_ni)
   `MPSN_ASSERT(HoldOnlyWhileHeld, valid_o && ctx_o.st.mode == ModeHold |-> written_held, clk_i,
                rst_ni)
+  `MPSN_ASSERT(UnlockedOnExit, events_o[EvUnlocked] |-> ctx_o.st.mode != ModeLocked, clk_i, rst_ni)
   `MPSN_ASSERT(FaultEventOnEntry, events_o[EvFault] |-> ctx_o.st.mode == ModeFault, clk_i, rst_ni)
   `MPSN_ASSERT(LockedEventOnEntry,
                events_o[EvLocked] |-> ctx_o.st.mode == ModeLocked || events_o[EvFault], clk_i,

@@ -223,7 +223,7 @@ package mpsn_wlock_pkg;
       lock_count:    8'd4,
       unlock_thresh: 16'd300,
       unlock_count:  8'd3,
-      loss_shift:    4'd3,
+      loss_shift:    4'd1,
       loss_count:    8'd4,
       rail_count:    8'd8,
       slew:          16'd64,
@@ -351,6 +351,14 @@ package mpsn_wlock_pkg;
     logic step_end;
     logic miss_limit;
   } demod_flags_t;
+
+  // Power comparisons, formed at S3 for the mode stage
+  typedef struct packed {
+    logic step_peak;
+    logic step_fall;
+    logic peak_found;
+    logic power_lost;
+  } power_flags_t;
 
   // Servo inputs, taken at an update end
   typedef struct packed {

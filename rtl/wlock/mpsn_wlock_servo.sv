@@ -20,10 +20,41 @@ module mpsn_wlock_servo
   localparam int unsigned OffsetW = ErrorW + 2;
   localparam int unsigned BoundW = CodeW + 2;
   localparam int unsigned ProductW = 2 * ErrorW;
+  localparam int unsigned GainShiftMax = 31;
+  localparam int unsigned GainW = 16 + GainShiftMax;
+  localparam int unsigned WideW = GainW + ErrorW;
+  localparam int unsigned Digits = ErrorW / 2;
+  localparam int unsigned PartW = 16;
+  localparam int unsigned Parts = (WideW + PartW - 1) / PartW;
+
+  // Radix-4 digit of the error, -2 to +2
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef digit_t [Digits-1:0] digits_t;
+
+  function automatic digits_t digits_of(logic [ErrorW-1:0] value);
+    logic    [ErrorW:0] bits;
+    digits_t            digits;
+    bits = {value, 1'b0};
+    for (int d = 0; d < Digits; d++) begin
+      digits[d].neg = bits[2*d+2];
+      digits[d].two = (bits[2*d+2] && !bits[2*d+1] && !bits[2*d]) ||
+                      (!bits[2*d+2] && bits[2*d+1] && bits[2*d]);
+      digits[d].one = bits[2*d+1] ^ bits[2*d];
+    end
+    return digits;
+  endfunction
+
   localparam int unsigned SumW = IntegW + 1;
 
   localparam logic signed [ErrWideW-1:0] ErrorMax = ErrWideW'(2 ** (ErrorW - 1) - 1);
   localparam logic signed [ErrWideW-1:0] ErrorMin = -ErrWideW'(2 ** (ErrorW - 1));
+  localparam digits_t DigitsMax = digits_of(ErrorMax[ErrorW-1:0]);
+  localparam digits_t DigitsMin = digits_of(ErrorMin[ErrorW-1:0]);
 
   logic        [ServoStages-1:0] valid_q;
 
@@ -50,24 +81,39 @@ module mpsn_wlock_servo
   assign error_offset  = OffsetW'(in_i.polarity) - OffsetW'(in_i.setpoint);
   assign error_wide    = ErrWideW'(demod_steered) + ErrWideW'(error_offset);
 
+  // The digits of the error for the products are chosen beside the error
+  // itself, so the product stage starts from registered row selects
+  digits_t error_digits;
+
   always_comb begin
     if (error_wide > ErrorMax) begin
-      error = ErrorMax[ErrorW-1:0];
+      error        = ErrorMax[ErrorW-1:0];
+      error_digits = DigitsMax;
     end else if (error_wide < ErrorMin) begin
-      error = ErrorMin[ErrorW-1:0];
+      error        = ErrorMin[ErrorW-1:0];
+      error_digits = DigitsMin;
     end else begin
-      error = error_wide[ErrorW-1:0];
+      error        = error_wide[ErrorW-1:0];
+      error_digits = digits_of(error_wide[ErrorW-1:0]);
     end
   end
 
   // Mean of the 2KN kept samples, which always fits a sample
-  assign power_shift  = ShiftW'(in_i.k_log2) + ShiftW'(in_i.n_log2) + ShiftW'(1);
-  assign power_mean   = SampleW'(in_i.acc_pwr >> power_shift);
+  assign power_shift = ShiftW'(in_i.k_log2) + ShiftW'(in_i.n_log2) + ShiftW'(1);
+  assign power_mean  = SampleW'(in_i.acc_pwr >> power_shift);
+
+  // Gains moved up by 31 less their shift, so that the top bits of each
+  // product are the shifted product and no shifter follows the multiplier
+  logic signed [GainW-1:0] ki_wide;
+  logic signed [GainW-1:0] kp_wide;
+
+  assign ki_wide = GainW'(in_i.ki) <<< (5'(GainShiftMax) - in_i.ki_shift);
+  assign kp_wide = GainW'(in_i.kp) <<< (5'(GainShiftMax) - in_i.kp_shift);
 
   // Window and slew bounds, without wrap
-  assign window_low   = {1'b0, in_i.win_min} + {1'b0, in_i.amp};
-  assign window_high  = $signed({2'b00, in_i.win_max}) - $signed({2'b00, in_i.amp});
-  assign slew_floor   = $signed({2'b00, in_i.bias}) - $signed({2'b00, in_i.slew});
+  assign window_low = {1'b0, in_i.win_min} + {1'b0, in_i.amp};
+  assign window_high = $signed({2'b00, in_i.win_max}) - $signed({2'b00, in_i.amp});
+  assign slew_floor = $signed({2'b00, in_i.bias}) - $signed({2'b00, in_i.slew});
   assign slew_ceiling = {1'b0, in_i.bias} + {1'b0, in_i.slew};
 
   logic signed [ErrorW-1:0] s1_error_q;
@@ -78,26 +124,31 @@ module mpsn_wlock_servo
   logic signed [BoundW-1:0] s1_floor_q;
   logic        [   CodeW:0] s1_ceiling_q;
   logic signed [IntegW-1:0] s1_integ_q;
-  logic signed [      15:0] s1_kp_q;
-  logic        [       4:0] s1_kp_shift_q;
-  logic signed [      15:0] s1_ki_q;
-  logic        [       4:0] s1_ki_shift_q;
+  logic signed [ GainW-1:0] s1_kp_q;
+  logic signed [ GainW-1:0] s1_ki_q;
+
+  // Each product has its own copy of the digits for every 16 columns, so
+  // that no select drives a whole row
+  (* keep *)digits_t                  s1_ki_digits_q[Parts];
+  (* keep *)digits_t                  s1_kp_digits_q[Parts];
 
   // Only a non-empty window is used, and its bounds then fit a code
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      s1_error_q    <= error;
-      s1_power_q    <= power_mean;
-      s1_low_q      <= window_low[CodeW-1:0];
-      s1_high_q     <= window_high[CodeW-1:0];
-      s1_empty_q    <= $signed({1'b0, window_low}) > window_high;
-      s1_floor_q    <= slew_floor;
-      s1_ceiling_q  <= slew_ceiling;
-      s1_integ_q    <= in_i.integ;
-      s1_kp_q       <= in_i.kp;
-      s1_kp_shift_q <= in_i.kp_shift;
-      s1_ki_q       <= in_i.ki;
-      s1_ki_shift_q <= in_i.ki_shift;
+      s1_error_q   <= error;
+      s1_power_q   <= power_mean;
+      s1_low_q     <= window_low[CodeW-1:0];
+      s1_high_q    <= window_high[CodeW-1:0];
+      s1_empty_q   <= $signed({1'b0, window_low}) > window_high;
+      s1_floor_q   <= slew_floor;
+      s1_ceiling_q <= slew_ceiling;
+      s1_integ_q   <= in_i.integ;
+      s1_kp_q      <= kp_wide;
+      s1_ki_q      <= ki_wide;
+      for (int part = 0; part < Parts; part++) begin
+        s1_ki_digits_q[part] <= error_digits;
+        s1_kp_digits_q[part] <= error_digits;
+      end
     end
   end
 
@@ -105,12 +156,35 @@ module mpsn_wlock_servo
   // Stage 2: gain products
   // ===========================================================================
 
-  logic signed [ProductW-1:0] integral_product;
-  logic signed [ProductW-1:0] proportional_product;
-  logic        [    ErrorW:0] error_abs;
+  logic signed [WideW-1:0] integral_product;
+  logic signed [WideW-1:0] proportional_product;
+  logic        [ ErrorW:0] error_abs;
 
-  assign integral_product     = s1_ki_q * s1_error_q;
-  assign proportional_product = s1_kp_q * s1_error_q;
+  // Sum of the digit rows. A negative row is its complement plus one at
+  // its lowest column.
+  function automatic logic [WideW-1:0] product_of(digits_t digit_copies[Parts],
+                                                  logic signed [GainW-1:0] gain);
+    logic   [  WideW:0] extended;
+    logic   [WideW-1:0] row;
+    logic   [WideW-1:0] sum;
+    digit_t             digit;
+    extended = {WideW'(gain), 1'b0};
+    sum      = '0;
+    for (int d = 0; d < Digits; d++) begin
+      row = '0;
+      for (int column = 2 * d; column < WideW; column++) begin
+        digit = digit_copies[column/PartW][d];
+        row[column] = ((digit.one && extended[column-2*d+1]) ||
+                       (digit.two && extended[column-2*d])) ^ digit.neg;
+      end
+      digit = digit_copies[(2*d)/PartW][d];
+      sum   = sum + row + (WideW'(digit.neg) << (2 * d));
+    end
+    return sum;
+  endfunction
+
+  assign integral_product     = $signed(product_of(s1_ki_digits_q, s1_ki_q));
+  assign proportional_product = $signed(product_of(s1_kp_digits_q, s1_kp_q));
   assign error_abs            = s1_error_q[ErrorW-1] ? -{1'b1, s1_error_q} : {1'b0, s1_error_q};
 
   // Window bounds less the integrator
@@ -132,9 +206,7 @@ module mpsn_wlock_servo
   logic signed [    SumW-1:0] s2_integ_low_gap_q;
   logic signed [    SumW-1:0] s2_integ_high_gap_q;
   logic signed [ProductW-1:0] s2_integral_q;
-  logic        [         4:0] s2_ki_shift_q;
   logic signed [ProductW-1:0] s2_proportional_q;
-  logic        [         4:0] s2_kp_shift_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
@@ -149,10 +221,8 @@ module mpsn_wlock_servo
       s2_integ_q          <= s1_integ_q;
       s2_integ_low_gap_q  <= integ_low_gap;
       s2_integ_high_gap_q <= integ_high_gap;
-      s2_integral_q       <= integral_product;
-      s2_ki_shift_q       <= s1_ki_shift_q;
-      s2_proportional_q   <= proportional_product;
-      s2_kp_shift_q       <= s1_kp_shift_q;
+      s2_integral_q       <= ProductW'(integral_product >>> GainShiftMax);
+      s2_proportional_q   <= ProductW'(proportional_product >>> GainShiftMax);
     end
   end
 
@@ -169,8 +239,8 @@ module mpsn_wlock_servo
   logic                       integ_over;
   logic signed [  IntegW-1:0] integ_next;
 
-  assign integral_term     = s2_integral_q >>> s2_ki_shift_q;
-  assign proportional_term = s2_proportional_q >>> s2_kp_shift_q;
+  assign integral_term     = s2_integral_q;
+  assign proportional_term = s2_proportional_q;
   assign integ_sum         = SumW'(s2_integ_q) + SumW'(integral_term);
   assign integ_low         = $signed({3'b000, s2_low_q, {IntegFracW{1'b0}}});
   assign integ_high        = $signed({3'b000, s2_high_q, {IntegFracW{1'b0}}});
