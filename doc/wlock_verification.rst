@@ -55,7 +55,22 @@ The engine has a unit testbench of its own (``dv/unit/wlock_engine``). It
 drives events and window operations into ``mpsn_wlock_engine`` and predicts
 each write-back (code write, events, ``locked``, class, token release and
 read data) from the per-channel part of the same model. It runs at 1, 32 and
-64 channels.
+64 channels. Its servo test drives two-sample updates of one channel with
+the servo operands at their limits, reads every servo result back through
+the window after each update end, and counts each limit it reached. The
+test fails if any limit of the table below was never reached.
+
+=====================  =====================================================
+Operand                Limits reached
+=====================  =====================================================
+Kp and Ki              -32,768, -1, 0 and 32,767, each with a non-zero error
+KP_SHIFT and KI_SHIFT  0 and 31
+ERR_SHIFT              15
+Error e                saturated high and low
+Integrator             clamped at both window edges, with the window at
+                       code 0 and at 65,535 and inside the range
+SLEW                   1 and 65,535, each bounding the step
+=====================  =====================================================
 
 Tests
 =====
@@ -100,32 +115,60 @@ Tests                                     Check
                                           window only at the next update start (FAULT RAIL after the servo
                                           of that update end), the same fault at the arrival after a RESTART,
                                           and a relock after RESTART once A is restored
+``wlock_sweep_first_peak``                a sweep of 8,000 codes over one resonance, and one over a resonance
+                                          below ``MIN_PEAK`` followed by a full one; the end code and the
+                                          peak are recomputed from the samples the block took, by the rule
+                                          of the sweep section, and checked on the DAC and in ``PEAK``
+``wlock_sweep_falling_start``             a sweep starting 80 codes past the resonance, whose peak is its
+                                          first step and which ends at the first step below half of it
+``wlock_sweep_two_peaks``                 two resonances in the range, the first at 0.6 of the height of the
+                                          second, and the lock taken on the first
+``wlock_false_lock_jump``                 the Jump target: the resonance of a LOCKED channel jumped by 330,
+                                          -500 and 677 codes, each leaving LOCKED with UNLOCKED and one lock
+                                          loss and locking again at the new resonance, by a re-acquisition
+                                          for a jump past 7/8 FWHM
+``wlock_unlock_on_fault``                 FAULT ADC, FAULT RAIL at an update end and FAULT RAIL at the next
+                                          update start, each from LOCKED with UNLOCKED and one lock loss;
+                                          HOLD, ``hold_i``, MANUAL and DISABLE from LOCKED with neither
+``wlock_dac_ready_latency``               a code offered in the cycle after ``pready_o`` of its command from
+                                          an idle port, a burst of five codes one every two cycles,
+                                          ``dac_valid_o`` low after every transfer, and under 50 % random
+                                          ready the codes of each channel on the port in the order written
+                                          to the code table, ending with the last one
+``wlock_acquire_reset_small``             5 channels acquired over the reset sweep range, against the
+                                          Acquisition target
 ``wlock_dac_round_robin``                 five stalls of the DAC port with codes of other channels waiting,
                                           in four of them also a newer code of the offered channel, and the
                                           port order checked against the round-robin rule of the code table;
                                           a start at the offered channel or at channel 0, each planted in a
                                           copy of the RTL, fails it
+``wlock_engine_servo_1``                  the servo operands at their limits, as in the table of section 1
+``wlock_engine_extreme_1``                random test with Kp, Ki, the shifts and ``SLEW`` drawn at their
+                                          limits now and then
 ``wlock_engine_*``                        the engine unit test, directed and random on three seeds
 ``wlock_*_props_*``                       the formal properties as concurrent assertions
 ``wlock_acquire_long``,                   long runs: 32 channels with sweeps of 2,048 codes, the WL-05 case
 ``wlock_wl05_neighbours_long``,           with a park move from 20,000 to 0 and a full re-sweep, and 30,000
-``wlock_random_long``,                    random operations; the acquisition of 5 channels over the reset
-``wlock_acquire_reset_small``             sweep range is a known issue
+``wlock_random_long``                     random operations
 ========================================  ==================================================================
 
 Targets
 =======
 
 The targets of the specification were measured by the closed-loop tests,
-each with the ring model of the specification's Targets section. The
-figures are given below with the make target that measured them.
+each with the ring model of the specification's Targets section, on the RTL
+with the first-resonance sweep, the loss limit at half the peak and the
+DAC port register that loads only when empty. The figures are given below
+with the make target that measured them.
 
-===================  ==========================================  ==========================================  ===========================================
+===================  ==========================================  ==========================================  ===================================================
 Item                 Target                                      Measured                                    Make target
-===================  ==========================================  ==========================================  ===========================================
-Acquisition          each of 32 channels LOCKED within 32        worst 4.5 updates with sweeps of 256        ``make test TESTS=wlock_acquire``
-                     updates of the end of its own sweep         codes, 8.0 with sweeps of 2,048 codes       ``make test-long TESTS=wlock_acquire_long``
-Accuracy             mean detuning within FWHM/32 (16 codes),    mean 0.61 codes, worst update 4.2 codes     ``make test TESTS=wlock_accuracy``
+===================  ==========================================  ==========================================  ===================================================
+Acquisition          each of 32 channels LOCKED within 32        worst 4.4 updates with sweeps of 256        ``make test TESTS=wlock_acquire``
+                     updates of the end of its own sweep         codes, 5.8 with sweeps of 2,048 codes,      ``make test-long TESTS=wlock_acquire_long``
+                                                                 4.9 for 5 channels over the reset sweep     ``make test TESTS=wlock_acquire_reset_small``
+                                                                 range
+Accuracy             mean detuning within FWHM/32 (16 codes),    mean 0.60 codes, worst update 3.6 codes     ``make test TESTS=wlock_accuracy``
                      every update within FWHM/8 (64 codes)
 Tracking             no unlock at FWHM/64 (8 codes) per update   no unlock in 30 updates, worst 12.1 codes   ``make test TESTS=wlock_tracking``
 Step                 FWHM/4 step back within FWHM/32 in 40       3.6 updates, neighbours stayed LOCKED       ``make test TESTS=wlock_step``
@@ -134,13 +177,18 @@ Hold                 no bias change while held, relock without   no change, relo
                      a sweep after a move below FWHM/8           a 48-code move
 Range                lock and accuracy 128 codes from each end   worst 1.6 codes at 128 and 65,407, 1.0      ``make test TESTS=wlock_wl01_range``
                      and at 32,768                               at 32,768 and 40,000
-Neighbours           both neighbours LOCKED through a disable    both LOCKED, worst detuning 21.5 codes      ``make test TESTS=wlock_wl05_neighbours``
-                     and re-sweep                                (22.7 in the long run)
+Neighbours           both neighbours LOCKED through a disable    both LOCKED, worst detuning 21.9 codes      ``make test TESTS=wlock_wl05_neighbours``
+                     and re-sweep                                (22.2 in the long run)                      ``make test-long TESTS=wlock_wl05_neighbours_long``
+Jump                 past 7/8 FWHM, re-acquisition within        -500 and 677 codes: left after 4.0          ``make test TESTS=wlock_false_lock_jump``
+                     ``LOSS_COUNT`` + 1 (5) updates, LOCKED      updates, LOCKED 4.8 updates after the
+                     within 32 updates of the new sweep; past    sweep; 330 codes: pulled back, left after
+                     FWHM/2 without a sweep, unlock within 10    4.0 updates, LOCKED 8.0 updates later
+                     updates, LOCKED within 16 of leaving
 Engine throughput    every slot served at ``SLOT_CYCLES`` 16,    1,280 of 1,280 slots, skip counters 0       ``make test TESTS=wlock_throughput``
                      32 channels
 APB                  globals without wait states, window         globals 0, window worst 19 wait states      ``make test TESTS=wlock_apb_waits``
-                     within 24 cycles under full sample load     over 331 accesses
-===================  ==========================================  ==========================================  ===========================================
+                     within 24 cycles under full sample load     over 347 accesses
+===================  ==========================================  ==========================================  ===================================================
 
 Formal Proofs
 =============
@@ -231,19 +279,6 @@ reason.
 
    * - Item
      - Reason
-   * - Acquisition over the reset sweep range
-     - ``wlock_acquire_reset_small`` (class known-long) fails the
-       Acquisition target as stated. With the reset sweep range of the
-       whole code range, the move from the end of the sweep back to the
-       peak takes about 190 updates at the reset ``MOVE_STEP``, and the
-       target counts from the end of the sweep. In the last run the worst
-       channel locked 187.0 updates after its sweep and 4.1 updates after
-       it entered LOCKING (``make test-long
-       TESTS=wlock_acquire_reset_small``).
-   * - Unlock and loss rules
-     - A channel detuned by about 330 to 677 codes keeps ``|e|`` below the reset
-       ``UNLOCK_THRESH`` and its power above the loss limit, so it stays
-       LOCKED (review finding WS-12). The rules are those of the plan.
    * - Counter and status reads
      - The scoreboard accepts a range for the seven scheduler counters and
        checks the ``STATUS`` skip bits only when steady, because the
@@ -256,17 +291,13 @@ reason.
        a channel is served only with no operation of its own in the engine
        or the event FIFO, so a grant always finds it QUEUED. The scheduler's
        property test reaches it (``cover_waivers.txt``).
-   * - Extreme servo operands
-     - The engine unit's random test draws Kp up to 4,096, Ki up to 20,000
-       and gain shifts up to 3, so negative or full-scale gains, long
-       shifts and a saturated error are reached only by directed cases. The
-       rewrite of the servo's clamps was also compared with the former
-       stages on extreme operands outside the project's tests.
-   * - Empty window from LOCKED
-     - The specification does not say whether a LOCKED channel that faults
-       RAIL on an empty window sets UNLOCKED or counts a lock loss. The
-       model and the RTL do neither, and ``wlock_window_next_update``
-       checks that.
+   * - Lock entered and lost in one operation
+     - An update end that enters LOCKED and whose next update start finds
+       the window empty leaves LOCKED in the operation that entered it.
+       The model counts this as a loss of lock (UNLOCKED and one lock
+       loss), reading the Loss of Lock section of the specification as
+       covering every exit from LOCKED. No test reaches this case, so the
+       RTL's answer to it has not been compared.
    * - Synthesis margin
      - ``make synth-mpsn_wlock`` meets the clock by +1.0 ps, on the path
        from ``dac_ready_i`` into the code table. Synthesis sizes the logic

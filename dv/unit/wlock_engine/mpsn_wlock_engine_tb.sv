@@ -263,6 +263,8 @@ module mpsn_wlock_engine_tb #(
     admitted_t   entry;
     wb_slot_t    slot;
     chan_state_t prior;
+    chan_cfg_t   prior_cfg;
+    int unsigned ends;
     profile_t    live [NumProfiles];
     if (stage1.size() == 0 || stage1[0].admit != cycle - 1) return;
     entry  = stage1.pop_front();
@@ -272,9 +274,14 @@ module mpsn_wlock_engine_tb #(
     end
     slot.cycle  = entry.admit + WbStages;
     foreach (live[p]) live[p] = profiles[p];
+    ends        = ctx[entry.op.chan].update_ends;
+    prior_cfg   = ctx[entry.op.chan].cfg;
     slot.result = ctx[entry.op.chan].apply(entry.op, live);
     writebacks.push_back(slot);
     note_transition(entry.op, prior, ctx[entry.op.chan].st, slot.result);
+    if (ctx[entry.op.chan].update_ends != ends) begin
+      note_servo(entry.op, prior, ctx[entry.op.chan].st, prior_cfg, live[prior_cfg.profile]);
+    end
     if (trace) begin
       $display("TRACE   [%0d] %s chan %0d hold %b grant %b sample %0d reg %0d data %h: %s -> %s bias %0d code %s%h events %b release %b",
                cycle, op_name(entry.op.kind), entry.op.chan, entry.op.hold, entry.op.grant,
@@ -631,6 +638,7 @@ module mpsn_wlock_engine_tb #(
     case (test)
       "directed": test_directed();
       "random":   test_random();
+      "servo":    test_servo();
       default:    fail($sformatf("unknown test %s", test));
     endcase
 

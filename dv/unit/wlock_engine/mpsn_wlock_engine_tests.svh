@@ -20,6 +20,9 @@ function automatic int n_sweep_ends();
   return total;
 endfunction
 
+bit extreme_operands;
+int gain_limits [4] = '{-32768, -1, 0, 32767};
+
 function automatic profile_t random_profile();
   profile_t p;
   p               = ProfileDefault;
@@ -45,6 +48,16 @@ function automatic profile_t random_profile();
   p.min_peak      = 16'($urandom_range(200, 1500));
   p.reacq_limit   = 8'($urandom_range(0, 5));
   p.miss_limit    = 8'($urandom_range(0, 10));
+
+  // Gains, shifts and slew at their limits now and then
+  if (extreme_operands) begin
+    if ($urandom_range(0, 2) == 0) p.kp = 16'(gain_limits[$urandom_range(0, 3)]);
+    if ($urandom_range(0, 2) == 0) p.ki = 16'(gain_limits[$urandom_range(0, 3)]);
+    if ($urandom_range(0, 2) == 0) p.kp_shift = $urandom_range(0, 1) ? 5'd31 : 5'd0;
+    if ($urandom_range(0, 2) == 0) p.ki_shift = $urandom_range(0, 1) ? 5'd31 : 5'd0;
+    if ($urandom_range(0, 3) == 0) p.err_shift = 4'd15;
+    if ($urandom_range(0, 2) == 0) p.slew = $urandom_range(0, 1) ? 16'd1 : 16'hFFFF;
+  end
   return p;
 endfunction
 
@@ -447,6 +460,7 @@ task automatic test_random();
   int unsigned reset_at;
   bit          done;
   if (!$value$plusargs("cycles=%d", total)) total = 60000;
+  extreme_operands = $test$plusargs("extreme");
   reset_at = total / 3 + $urandom_range(0, total / 3);
 
   prof_drive[0].move_step = 1024;
@@ -522,4 +536,256 @@ task automatic test_random();
   if (n_sweep_ends() == 0) fail("no sweep ended");
   if (event_hit[EvLocked] == 0) fail("no channel locked");
   if (n_code_writes == 0 || n_reads == 0) fail("no code write or no window read");
+  if (extreme_operands) corner_report(1'b0);
+endtask
+
+// ===========================================================================
+// Servo operands at their limits
+// ===========================================================================
+
+typedef enum int {
+  CornerKpMin,
+  CornerKpMinusOne,
+  CornerKpZero,
+  CornerKpMax,
+  CornerKiMin,
+  CornerKiMinusOne,
+  CornerKiZero,
+  CornerKiMax,
+  CornerKpShiftZero,
+  CornerKpShiftMax,
+  CornerKiShiftZero,
+  CornerKiShiftMax,
+  CornerErrShiftMax,
+  CornerErrorHigh,
+  CornerErrorLow,
+  CornerIntegLow,
+  CornerIntegHigh,
+  CornerWindowZero,
+  CornerWindowTop,
+  CornerSlewOne,
+  CornerSlewMax,
+  NumCorners
+} corner_e;
+
+localparam int ServoChannel   = 0;
+localparam int ServoProfile   = 1;
+localparam int GainShiftMax   = 31;
+localparam int ErrShiftMax    = 15;
+localparam int SlewMax        = 65535;
+localparam int GainCorners[4] = '{-32768, -1, 0, 32767};
+localparam int SlewSet[3]     = '{1, SlewMax, 300};
+
+// Plus and minus samples of a two-sample update: error saturated high and
+// low, then small errors of both signs
+localparam int ErrorPlus[4]   = '{65535, 0, 3010, 3000};
+localparam int ErrorMinus[4]  = '{0, 65535, 3000, 3010};
+
+int corner_hits [NumCorners];
+
+function automatic void corner_hit(corner_e corner);
+  corner_hits[corner]++;
+endfunction
+
+// Counts the corners that an update end reached, recomputed from the state
+// before the update end, the last sample and the profile in use
+function automatic void note_servo(model_op_t op, chan_state_t prior, chan_state_t later,
+                                   chan_cfg_t cfg, profile_t prof);
+  longint lo;
+  longint hi;
+  longint acc;
+  longint raw;
+  longint e;
+  longint pi;
+  longint integ;
+  longint stored;
+  longint distance;
+  int     kp;
+  int     ki;
+
+  lo = longint'(cfg.win_min) + longint'(prior.amp);
+  hi = longint'(cfg.win_max) - longint'(prior.amp);
+  if (lo > hi || op.kind != OpSample) return;
+
+  // The update ends on the last kept sample of a minus phase
+  acc = sext(prior.acc_err, AccW) - longint'(op.sample);
+  raw = acc >>> prior.err_shift;
+  if (prior.err_shift == ErrShiftMax && raw != 0) corner_hit(CornerErrShiftMax);
+  if (cfg.polarity) raw = -raw;
+  raw = raw - sext(cfg.setpoint, 16);
+  e   = sext(later.error, ErrorW);
+  if (raw > 32767 && e == 32767) corner_hit(CornerErrorHigh);
+  if (raw < -32768 && e == -32768) corner_hit(CornerErrorLow);
+
+  kp = int'(sext(prof.kp, 16));
+  ki = int'(sext(prof.ki, 16));
+  if (e != 0) begin
+    case (kp)
+      -32768:  corner_hit(CornerKpMin);
+      -1:      corner_hit(CornerKpMinusOne);
+      0:       corner_hit(CornerKpZero);
+      32767:   corner_hit(CornerKpMax);
+      default: ;
+    endcase
+    case (ki)
+      -32768:  corner_hit(CornerKiMin);
+      -1:      corner_hit(CornerKiMinusOne);
+      0:       corner_hit(CornerKiZero);
+      32767:   corner_hit(CornerKiMax);
+      default: ;
+    endcase
+    if (kp != 0 && prof.kp_shift == 0) corner_hit(CornerKpShiftZero);
+    if (kp != 0 && prof.kp_shift == GainShiftMax) corner_hit(CornerKpShiftMax);
+    if (ki != 0 && prof.ki_shift == 0) corner_hit(CornerKiShiftZero);
+    if (ki != 0 && prof.ki_shift == GainShiftMax) corner_hit(CornerKiShiftMax);
+  end
+
+  // Integrator clamped to an edge of the bias window
+  pi     = sext(longint'(ki) * e, 32) >>> prof.ki_shift;
+  integ  = sext(prior.integ, IntegW) + pi;
+  stored = sext(later.integ, IntegW);
+  if (integ < (lo <<< IntegFracW) && stored == (lo <<< IntegFracW)) begin
+    corner_hit(CornerIntegLow);
+    if (lo == 0) corner_hit(CornerWindowZero);
+  end
+  if (integ > (hi <<< IntegFracW) && stored == (hi <<< IntegFracW)) begin
+    corner_hit(CornerIntegHigh);
+    if (hi == 65535) corner_hit(CornerWindowTop);
+  end
+
+  // Slew limits that bound the step
+  distance = longint'(later.target) - longint'(prior.bias);
+  if (distance < 0) distance = -distance;
+  if (prof.slew == 1 && distance > 1) corner_hit(CornerSlewOne);
+  if (prof.slew == SlewMax && distance > 32767) corner_hit(CornerSlewMax);
+endfunction
+
+task automatic set_gains(int kp, int kp_shift, int ki, int ki_shift, int slew);
+  prof_drive[ServoProfile].kp       = 16'(kp);
+  prof_drive[ServoProfile].kp_shift = 5'(kp_shift);
+  prof_drive[ServoProfile].ki       = 16'(ki);
+  prof_drive[ServoProfile].ki_shift = 5'(ki_shift);
+  prof_drive[ServoProfile].slew     = 16'(slew);
+  cycles(2);
+endtask
+
+// One update of two samples, then every servo result read back through the
+// window
+task automatic servo_update(int plus, int minus);
+  int unsigned ends;
+  if (!(ctx[ServoChannel].st.mode inside {ModeLocking, ModeLocked})) begin
+    fail($sformatf("servo: channel %0d left the loop in %s", ServoChannel,
+                   mode_name(ctx[ServoChannel].st.mode)));
+    return;
+  end
+  ends = ctx[ServoChannel].update_ends;
+  inject(make_event(OpSample, ServoChannel, carried[ServoChannel], 1'b0, sample_t'(plus)));
+  inject(make_event(OpSample, ServoChannel, carried[ServoChannel], 1'b0, sample_t'(minus)));
+  if (ctx[ServoChannel].update_ends != ends + 1) begin
+    fail($sformatf("servo: %0d update ends after two samples", ctx[ServoChannel].update_ends - ends));
+  end
+  read_window(ServoChannel, WinBias);
+  read_window(ServoChannel, WinIntegHi);
+  read_window(ServoChannel, WinIntegLo);
+  read_window(ServoChannel, WinErrPower);
+  read_window(ServoChannel, WinRuns);
+endtask
+
+task automatic servo_updates(int count, int pattern);
+  repeat (count) servo_update(ErrorPlus[pattern], ErrorMinus[pattern]);
+endtask
+
+// Corners reached, each required at least once when asked
+function automatic void corner_report(bit required);
+  string text;
+  text = "";
+  for (int i = 0; i < NumCorners; i++) begin
+    text = {text, $sformatf(" %s %0d", corner_e'(i).name(), corner_hits[i])};
+    if (required && corner_hits[i] == 0) begin
+      fail($sformatf("servo corner %s never reached", corner_e'(i).name()));
+    end
+  end
+  $display("INFO    servo corners:%s", text);
+endfunction
+
+task automatic test_servo();
+  bit reached;
+  int pattern;
+
+  // Two-sample updates, no loss check, no rail limit within the test
+  prof_drive[ServoProfile]            = ProfileDefault;
+  prof_drive[ServoProfile].move_step  = 2048;
+  prof_drive[ServoProfile].amp        = 0;
+  prof_drive[ServoProfile].blank      = 0;
+  prof_drive[ServoProfile].k_log2     = 0;
+  prof_drive[ServoProfile].n_log2     = 0;
+  prof_drive[ServoProfile].err_shift  = 0;
+  prof_drive[ServoProfile].loss_shift = 15;
+  prof_drive[ServoProfile].rail_count = 255;
+  cycles(2);
+  setup_channel(ServoChannel, 30000, ServoProfile);
+  command(ServoChannel, CmdEnable);
+  serve_until(ServoChannel, TgtLocking, 200000, reached);
+  if (!reached) begin
+    fail("servo: the channel never reached LOCKING");
+    return;
+  end
+  while (ctx[ServoChannel].st.phase_samples != 0 || ctx[ServoChannel].st.minus ||
+         ctx[ServoChannel].st.period != 0) begin
+    inject(make_event(OpSample, ServoChannel, carried[ServoChannel], 1'b0, 3000));
+  end
+
+  // Every pair of gain corners with both shifts at 0 and at their maximum,
+  // the full window [0, 65535] with A = 0
+  for (int i = 0; i < 64; i++) begin
+    set_gains(GainCorners[i / 16], (i % 2) ? GainShiftMax : 0, GainCorners[(i / 4) % 4],
+              ((i / 2) % 2) ? GainShiftMax : 0, SlewSet[i % 3]);
+    pattern = (i + i / 4) % 4;
+    servo_update(ErrorPlus[pattern], ErrorMinus[pattern]);
+  end
+
+  // Integrator to code 0, then to 65,535 with a slew of 1, then the bias
+  // jumps in one step with the largest slew
+  set_gains(0, 0, 32767, 0, SlewMax);
+  servo_updates(6, 1);
+  set_gains(0, 0, 32767, 0, 1);
+  servo_updates(6, 0);
+  set_gains(32767, 0, 32767, 0, SlewMax);
+  servo_updates(1, 2);
+  set_gains(-32768, 0, -32768, 0, SlewMax);
+  servo_updates(6, 0);
+
+  // Interior window with A = 32, both edges
+  configure(ServoChannel, WinWindow, window_word(10000, 20000));
+  prof_drive[ServoProfile].amp = 32;
+  set_gains(0, 0, 32767, 0, SlewMax);
+  servo_updates(6, 0);
+  servo_updates(6, 1);
+  set_gains(32767, GainShiftMax, -32768, GainShiftMax, 1);
+  servo_updates(2, 2);
+  configure(ServoChannel, WinWindow, window_word(0, 65535));
+  prof_drive[ServoProfile].amp = 0;
+
+  // Largest error shift, latched at the next update start
+  prof_drive[ServoProfile].err_shift = 4'(ErrShiftMax);
+  set_gains(32767, 0, 32767, 0, 300);
+  servo_updates(2, 0);
+  servo_updates(1, 1);
+  servo_updates(1, 0);
+  prof_drive[ServoProfile].err_shift = 0;
+  servo_updates(2, 3);
+
+  // Through-port polarity and setpoints at both ends
+  configure(ServoChannel, WinCfg, word_t'(ServoProfile << 4) | 32'h1);
+  servo_updates(2, 0);
+  configure(ServoChannel, WinCfg, word_t'(ServoProfile << 4));
+  configure(ServoChannel, WinSetpoint, 32'h0000_8000);
+  servo_update(0, 0);
+  configure(ServoChannel, WinSetpoint, 32'h0000_7FFF);
+  servo_update(0, 65535);
+  configure(ServoChannel, WinSetpoint, 32'h0000_0000);
+  servo_updates(2, 2);
+
+  corner_report(1'b1);
+  if (n_update_ends() < 100) fail($sformatf("servo: only %0d update ends", n_update_ends()));
 endtask

@@ -377,12 +377,11 @@ package mpsn_wlock_model_pkg;
         if (e_abs > longint'(prof.unlock_thresh)) st.unlock_run = run_inc(st.unlock_run);
         else st.unlock_run = '0;
         if (st.unlock_run >= count_of(prof.unlock_count)) begin
-          st.mode               = ModeLocking;
-          op_events[EvUnlocked] = 1'b1;
-          st.lock_losses        = total_inc(st.lock_losses);
-          st.lock_run           = '0;
-          st.unlock_run         = '0;
-          runs_known            = 1'b1;
+          lose_lock();
+          st.mode       = ModeLocking;
+          st.lock_run   = '0;
+          st.unlock_run = '0;
+          runs_known    = 1'b1;
         end
       end
 
@@ -391,10 +390,8 @@ package mpsn_wlock_model_pkg;
 
     protected function void reacquire(cause_e cause);
       op_events[EvReacquire] = 1'b1;
-      if (st.mode == ModeLocked) begin
-        op_events[EvUnlocked] = 1'b1;
-        st.lock_losses        = total_inc(st.lock_losses);
-      end
+      if (st.mode == ModeLocked) lose_lock();
+      st.mode        = ModeQueued;
       st.reacq_total = total_inc(st.reacq_total);
       st.reacq       = run_inc(st.reacq);
       st.cause       = cause;
@@ -404,7 +401,13 @@ package mpsn_wlock_model_pkg;
       st.unlock_run  = '0;
       runs_known     = 1'b1;
       if (st.reacq > prof.reacq_limit) enter_fault((cause == CauseLoss) ? FaultSignal : FaultRail);
-      else st.mode = ModeQueued;
+    endfunction
+
+    // Every exit from LOCKED in a sample or missing-sample operation, where
+    // the mode is still LOCKED when the exit is taken
+    protected function void lose_lock();
+      op_events[EvUnlocked] = 1'b1;
+      st.lock_losses        = total_inc(st.lock_losses);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -425,6 +428,7 @@ package mpsn_wlock_model_pkg;
     protected function void sweep_sample(sample_t sample);
       int unsigned last;
       longint      step_power;
+      longint      held;
       longint      next;
 
       last = int'(st.blank) + (1 << st.k_log2) - 1;
@@ -434,14 +438,19 @@ package mpsn_wlock_model_pkg;
 
       if (st.phase_samples == last) begin
         step_power = (longint'(st.acc_pwr) >> st.k_log2) & 'hFFFF;
-        if (step_power > longint'(st.peak_power)) begin
+        held       = longint'(st.peak_power);
+        if (step_power > held) begin
           st.peak_power = sample_t'(step_power);
           st.peak_code  = st.bias;
         end
         st.acc_pwr       = '0;
         st.phase_samples = '0;
         next             = longint'(st.bias) + longint'(prof.sweep_step);
-        if (next > longint'(cfg.sweep_stop) || next > 'hFFFF) end_sweep();
+
+        // A step below half the peak held ends the sweep at the first
+        // resonance, otherwise the range end does
+        if (held >= longint'(prof.min_peak) && step_power < (held >> 1)) end_sweep();
+        else if (next > longint'(cfg.sweep_stop) || next > 'hFFFF) end_sweep();
         else st.bias = code_t'(next);
       end else begin
         st.phase_samples = st.phase_samples + 1'b1;
@@ -527,6 +536,7 @@ package mpsn_wlock_model_pkg;
     // -------------------------------------------------------------------------
 
     protected function void enter_fault(fault_e reason);
+      if (st.mode == ModeLocked) lose_lock();
       st.mode            = ModeFault;
       st.fault           = reason;
       op_events[EvFault] = 1'b1;
@@ -884,7 +894,7 @@ package mpsn_wlock_model_pkg;
   // Reset value of every profile register, in offset order
   localparam word_t ResetProfile [9] = '{
       32'h0000_0000, 32'h0000_3200, 32'h4221_0020, 32'h0004_0058, 32'h0003_012C,
-      32'h0008_0403, 32'h0008_0040, 32'h01F4_0020, 32'h0000_0803
+      32'h0008_0401, 32'h0008_0040, 32'h01F4_0020, 32'h0000_0803
   };
   localparam logic [5:0] ProfileOffsets [9] = '{
       ProfGainP, ProfGainI, ProfDither, ProfLock, ProfUnlock, ProfLoss, ProfMotion, ProfSweep,
@@ -948,6 +958,10 @@ package mpsn_wlock_model_pkg;
     int unsigned     dac_chan;
     code_t           dac_code;
     int unsigned     last_offered;
+
+    // Codes written to the table, for a test that follows them to the port
+    bit              history_on;
+    code_t           history      [MaxChannels][$];
 
     // APB
     access_t         acc;
@@ -1656,10 +1670,12 @@ package mpsn_wlock_model_pkg;
         end
       end
 
-      // DAC port, from the pending codes of this cycle
-      if (dac_valid && in.dac_ready) n_dac++;
-      if (!dac_valid || in.dac_ready) begin
+      // DAC port, from the pending codes of this cycle. The register loads
+      // only when empty, so a transfer leaves it empty for one cycle.
+      if (dac_valid && in.dac_ready) begin
+        n_dac++;
         dac_valid = 1'b0;
+      end else if (!dac_valid) begin
         for (int i = 1; i <= num_channels; i++) begin
           chan = (last_offered + i) % num_channels;
           if (pending[chan]) begin
@@ -1699,6 +1715,7 @@ package mpsn_wlock_model_pkg;
         if (result.code_valid) begin
           table_code[chan] = result.code;
           pending[chan]    = 1'b1;
+          if (history_on) history[chan].push_back(result.code);
         end
         if (result.host && acc.active && acc.window && !acc.done) begin
           acc.done   = 1'b1;

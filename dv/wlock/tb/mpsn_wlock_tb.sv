@@ -221,6 +221,7 @@ module mpsn_wlock_tb #(
   `include "mpsn_wlock_tests_loop.svh"
   `include "mpsn_wlock_tests_random.svh"
   `include "mpsn_wlock_tests_gaps.svh"
+  `include "mpsn_wlock_tests_lock.svh"
 
   // ===========================================================================
   // Test control
@@ -278,6 +279,12 @@ module mpsn_wlock_tb #(
       "poll_starve":     test_poll_starve();
       "window_next_update": test_window_next_update();
       "dac_round_robin": test_dac_round_robin();
+      "sweep_first_peak":    test_sweep_first_peak();
+      "sweep_falling_start": test_sweep_falling_start();
+      "sweep_two_peaks":     test_sweep_two_peaks();
+      "false_lock_jump":     test_false_lock_jump();
+      "unlock_on_fault":     test_unlock_on_fault();
+      "dac_ready_latency":   test_dac_ready_latency();
       default:           fail($sformatf("unknown test %s", name));
     endcase
   endtask

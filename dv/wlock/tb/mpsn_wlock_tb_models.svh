@@ -18,6 +18,12 @@ bit     ring_through [NumChannels];
 bit     laser_on     [NumChannels];
 real    plan         [NumChannels];
 
+// Height of the resonance, and a second resonance at an offset from it
+// (height 0 for none)
+real    ring_height        [NumChannels];
+real    ring_second_offset [NumChannels];
+real    ring_second_height [NumChannels];
+
 // First-order heater, state at heat_time toward heat_code
 real    heat_code    [NumChannels];
 real    heat_state   [NumChannels];
@@ -82,7 +88,11 @@ function automatic real optical_power(int c, longint t);
     return 0.0;
   end
   u    = 2.0 * (heater_at(c, t) - lock_point(c, t)) / ring_fwhm;
-  line = 1.0 / (1.0 + u * u);
+  line = ring_height[c] / (1.0 + u * u);
+  if (ring_second_height[c] > 0.0) begin
+    u    = 2.0 * (heater_at(c, t) - lock_point(c, t) - ring_second_offset[c]) / ring_fwhm;
+    line += ring_second_height[c] / (1.0 + u * u);
+  end
   return ring_through[c] ? ring_peak * (1.0 - ring_depth * line) : ring_peak * line;
 endfunction
 
@@ -173,6 +183,10 @@ longint      adc_xfer_cycle   [NumChannels];
 int unsigned adc_requests     [NumChannels];
 int unsigned adc_strays_sent;
 
+// Samples of matched good responses, as the block takes them
+bit          sample_log_on    [NumChannels];
+int          sample_log       [NumChannels][$];
+
 function automatic real gauss();
   real u1;
   real u2;
@@ -226,11 +240,15 @@ function automatic void adc_end(int c, bit missing, bit flagged);
 endfunction
 
 // The timeout of a request is the one in force at its transfer
-function automatic void adc_judge(longint now, logic [TagW-1:0] tag, bit error);
+function automatic void adc_judge(longint now, logic [TagW-1:0] tag, logic [AdcW-1:0] data,
+                                  bit error);
   int c;
   c = int'(tag[TagW-1:CountTagW]);
   if (c < NumChannels && out_busy[c] && out_tag[c] == tag && now >= out_xfer[c] + 1 &&
       now <= out_xfer[c] + out_limit[c] - 1) begin
+    if (sample_log_on[c] && !error && !out_discarded[c]) begin
+      sample_log[c].push_back(int'(data));
+    end
     adc_end(c, error, error);
   end else begin
     exp_dropped++;
@@ -375,7 +393,7 @@ function automatic void adc_edge();
     if (in_reset) begin
       exp_ignored++;
     end else begin
-      adc_judge(now, adc_rsp_tag_i, adc_rsp_error_i);
+      adc_judge(now, adc_rsp_tag_i, adc_rsp_data_i, adc_rsp_error_i);
     end
   end
   if (!in_reset) begin
@@ -464,6 +482,7 @@ int unsigned dac_writes   [NumChannels];
 int unsigned dac_total;
 bit          code_log_on  [NumChannels];
 int          code_log     [NumChannels][$];
+longint      code_time    [NumChannels][$];
 
 // Dither midpoints: a code exactly 2A below the one before closes a plus
 // phase, and both share the bias of the update
@@ -501,6 +520,7 @@ function automatic void dac_take(longint now, int c, int code);
   dac_total++;
   if (code_log_on[c]) begin
     code_log[c].push_back(code);
+    code_time[c].push_back(now);
   end
   amplitude = dither_amplitude(c);
   if (previous >= 0 && amplitude > 0 && previous - code == 2 * amplitude) begin
@@ -601,6 +621,10 @@ function automatic void models_init();
     ring_offset[c]     = 0.0;
     ring_through[c]    = 1'b0;
     laser_on[c]        = 1'b1;
+    ring_height[c]     = 1.0;
+    ring_second_offset[c] = 0.0;
+    ring_second_height[c] = 0.0;
+    sample_log_on[c]   = 1'b0;
     plan[c]            = 0.0;
     heat_code[c]       = 0.0;
     heat_state[c]      = 0.0;

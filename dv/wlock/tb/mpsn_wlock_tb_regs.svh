@@ -11,7 +11,7 @@ localparam logic [DataW-1:0] IdValue = 32'h574C_0101;
 // Profile registers in offset order, reset values and writable bits
 localparam logic [DataW-1:0] ProfileReset [9] = '{
   32'h0000_0000, 32'h0000_3200, 32'h4221_0020, 32'h0004_0058, 32'h0003_012C,
-  32'h0008_0403, 32'h0008_0040, 32'h01F4_0020, 32'h0000_0803
+  32'h0008_0401, 32'h0008_0040, 32'h01F4_0020, 32'h0000_0803
 };
 localparam logic [DataW-1:0] ProfileMask [9] = '{
   32'h001F_FFFF, 32'h001F_FFFF, 32'hF77F_FFFF, 32'h00FF_FFFF, 32'h00FF_FFFF,

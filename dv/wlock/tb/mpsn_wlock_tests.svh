@@ -77,7 +77,69 @@ endtask
 // Codes logged for channel c, from a clean log
 function automatic void log_start(int c);
   code_log[c].delete();
+  code_time[c].delete();
   code_log_on[c] = 1'b1;
+endfunction
+
+typedef struct {
+  bit complete;
+  bit at_resonance;
+  int steps;
+  int stop_code;
+  int peak_code;
+  int peak_power;
+} sweep_replay_t;
+
+// The sweep of channel c replayed from the samples the block took, each step
+// B + K good samples, with the end rules of the sweep section
+function automatic sweep_replay_t sweep_replay(int c, int profile, int start, int stop);
+  sweep_replay_t result;
+  int            blank;
+  int            k_log2;
+  int            kept;
+  int            step;
+  int            min_peak;
+  int            code;
+  int            held;
+  int            power;
+  int            sum;
+  int            next;
+
+  blank    = int'(mirror_profile[profile][RegDither][19:16]);
+  k_log2   = int'(mirror_profile[profile][RegDither][22:20]);
+  kept     = 1 << k_log2;
+  step     = int'(mirror_profile[profile][RegSweep][15:0]);
+  min_peak = int'(mirror_profile[profile][RegSweep][31:16]);
+  result   = '{complete: 1'b0, at_resonance: 1'b0, steps: 0, stop_code: -1, peak_code: start,
+               peak_power: 0};
+  code     = start;
+  for (int i = 0; (i + 1) * (blank + kept) <= sample_log[c].size(); i++) begin
+    sum = 0;
+    for (int j = blank; j < blank + kept; j++) begin
+      sum += sample_log[c][i * (blank + kept) + j];
+    end
+    power = (sum >> k_log2) & 'hFFFF;
+    held  = result.peak_power;
+    if (power > held) begin
+      result.peak_power = power;
+      result.peak_code  = code;
+    end
+    result.steps = i + 1;
+    if (held >= min_peak && power < (held >> 1)) begin
+      result.complete     = 1'b1;
+      result.at_resonance = 1'b1;
+      result.stop_code    = code;
+      return result;
+    end
+    next = code + step;
+    if (next > stop || next > 'hFFFF) begin
+      result.complete  = 1'b1;
+      result.stop_code = code;
+      return result;
+    end
+    code = next;
+  end
+  return result;
 endfunction
 
 task automatic wait_state(int c, int mode, int asker, longint limit, string what);
@@ -340,6 +402,7 @@ task automatic test_enable_lock();
   int               ramp_stop;
   int               at;
   real              point;
+  sweep_replay_t    replay;
 
   c = (NumChannels > 2) ? 2 : 0;
   plan_only(c, c, 30000.0, 0.0);
@@ -351,6 +414,8 @@ task automatic test_enable_lock();
   set_channel(c, 1, ramp_start, ramp_stop);
   write_reg(AddrIrqEnableLo, 32'h1 << c);
   log_start(c);
+  sample_log[c].delete();
+  sample_log_on[c] = 1'b1;
   send_command(c, CmdEnable);
 
   // Modes in order
@@ -385,7 +450,12 @@ task automatic test_enable_lock();
     fail("locked_o low in LOCKED");
   end
 
-  // The sweep ramp on the DAC
+  // The sweep ramp on the DAC, up to the step that its samples end it at
+  sample_log_on[c] = 1'b0;
+  replay           = sweep_replay(c, 1, ramp_start, ramp_stop);
+  if (!replay.complete || !replay.at_resonance) begin
+    fail($sformatf("the samples end the sweep at %0d, not at the resonance", replay.stop_code));
+  end
   at = -1;
   foreach (code_log[c][i]) begin
     if (code_log[c][i] == ramp_start) begin
@@ -396,9 +466,16 @@ task automatic test_enable_lock();
   if (at < 0) begin
     fail("the sweep start code never reached the DAC");
   end else begin
-    for (int k = 1; k <= (ramp_stop - ramp_start) / 32; k++) begin
+    for (int k = 1; k <= (replay.stop_code - ramp_start) / 32; k++) begin
       if (at + k >= code_log[c].size() || code_log[c][at + k] != ramp_start + 32 * k) begin
         fail($sformatf("sweep step %0d not code %0d on the DAC", k, ramp_start + 32 * k));
+        break;
+      end
+    end
+    for (int i = 0; i < code_log[c].size(); i++) begin
+      if (code_log[c][i] > replay.stop_code && code_log[c][i] <= ramp_stop) begin
+        fail($sformatf("code %0d on the DAC past the sweep stop at %0d", code_log[c][i],
+                       replay.stop_code));
         break;
       end
     end
@@ -625,13 +702,13 @@ task automatic test_faults();
   expect_events(0, 4'b1100, "NO_PEAK");
   expect_events(1, 4'b1110, "SIGNAL");
   expect_events(2, 4'b1110, "RAIL");
-  expect_events(3, 4'b1000, "ADC");
-  expect_events(4, 4'b1000, "empty window");
+  expect_events(3, 4'b1010, "ADC");
+  expect_events(4, 4'b1010, "empty window");
   expect_counts(0, 0, 4, "NO_PEAK");
   expect_counts(1, 1, 4, "SIGNAL");
   expect_counts(2, 1, 4, "RAIL");
-  expect_counts(3, 0, 0, "ADC");
-  expect_counts(4, 0, 0, "empty window");
+  expect_counts(3, 1, 0, "ADC");
+  expect_counts(4, 1, 0, "empty window");
   check_misses(3, "ADC");
   for (int c = 0; c <= 4; c++) begin
     read_state(c, view);

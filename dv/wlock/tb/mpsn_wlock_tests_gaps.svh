@@ -215,7 +215,7 @@ task automatic empty_window(int c);
 
   wait_mode(c, ModeFault, 44 * frame_cycles(), "empty window");
   expect_fault(c, FaultRail, CauseNone, "empty window");
-  expect_events(c, 4'b1000, "empty window");
+  expect_events(c, 4'b1010, "empty window");
   read_bias(c, bias_after);
   if (bias_after != bias) begin
     fail($sformatf("empty window: bias %0d stored at the faulting update end, was %0d",
@@ -404,8 +404,9 @@ task automatic test_window_next_update();
     fail("window next update: irq_o low after the FAULT event");
   end
   expect_fault(c, FaultRail, CauseNone, "window next update");
-  expect_events(c, 4'b1000, "window next update");
-  expect_counts(c, losses, reacqs, "window next update");
+  expect_events(c, 4'b1010, "window next update");
+  expect_counts(c, losses + 1, reacqs, "window next update");
+  losses++;
   read_bias(c, bias_after);
   if (bias_after < low + int'(dither[15:0]) || bias_after > high - int'(dither[15:0])) begin
     fail($sformatf("window next update: bias %0d outside [%0d, %0d] of the old A", bias_after,

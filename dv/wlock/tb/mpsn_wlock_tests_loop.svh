@@ -170,7 +170,7 @@ task automatic test_acquire(int half_width, int placing);
       worst_locking = updates;
     end
   end
-  summary($sformatf("acquisition: %0d of %0d channels LOCKED, worst %.1f updates from the end of the sweep to LOCKED (channel %0d), target %.0f; worst %.1f updates from LOCKING entry; sweeps of %0d codes, %.1f ms in all",
+  summary($sformatf("acquisition: %0d of %0d channels LOCKED, worst %.1f updates from the end of the sweep to LOCKED (channel %0d), target %.0f; worst %.1f updates from LOCKING entry; sweep ranges of %0d codes, %.1f ms in all",
                     locked_count, NumChannels, worst, worst_chan, LockTarget, worst_locking,
                     (half_width == 0) ? 65536 : 2 * half_width, real'(cycle - start) * 2.222e-6));
   if (worst > LockTarget) begin
