@@ -29,6 +29,8 @@ MODELS := rtl/mpsn_asap7_models.f
 $(call build, common_cdc_sync,      $(COMMON),           mpsn_cdc_sync,      Width=3)
 $(call build, common_rst_sync,      $(COMMON),           mpsn_rst_sync,      Stages=3)
 $(call build, common_cdc_handshake, $(COMMON),           mpsn_cdc_handshake, ReqWidth=40 RspWidth=33)
+$(call build, common_cdc_catch,     $(COMMON),           mpsn_cdc_catch,     Stages=3)
+$(call build, common_safe_gate,     $(COMMON),           mpsn_safe_gate,     Inputs=3)
 $(call build, common_fifo,          $(COMMON),           mpsn_fifo,          Width=8 Depth=5)
 $(call build, common_ram_1p,        $(COMMON),           mpsn_ram_1p,        Depth=300 Width=24)
 $(call build, common_ram_1r1w,      $(COMMON),           mpsn_ram_1r1w,      Depth=100 Width=40)

@@ -10,3 +10,5 @@ rtl/common/mpsn_fifo.sv
 rtl/common/mpsn_ram_1p.sv
 rtl/common/mpsn_ram_1r1w.sv
 rtl/common/mpsn_clock_gate.sv
+rtl/common/mpsn_cdc_catch.sv
+rtl/common/mpsn_safe_gate.sv
