@@ -46,6 +46,9 @@ $(call build, mpsn_wlock,           rtl/mpsn_wlock.f,    mpsn_wlock)
 $(call build, mpsn_wlock_ch1,       rtl/mpsn_wlock.f,    mpsn_wlock,         NumChannels=1)
 $(call build, mpsn_wlock_ch64,      rtl/mpsn_wlock.f,    mpsn_wlock,         NumChannels=64 AdcW=16)
 $(call build, mpsn_wlock_macros,    rtl/mpsn_wlock.f $(MODELS), mpsn_wlock, , MPSN_ASAP7_MACROS)
+$(call build, mpsn_lsafe,           rtl/mpsn_lsafe.f,    mpsn_lsafe)
+$(call build, mpsn_lsafe_n1,        rtl/mpsn_lsafe.f,    mpsn_lsafe,         NumLasers=1)
+$(call build, mpsn_lsafe_n64,       rtl/mpsn_lsafe.f,    mpsn_lsafe,         NumLasers=64 AdcW=16)
 
 # Black boxes of the elaboration check, with the macros only where used
 CLOCK_GATE := mpsn_clock_gate
@@ -57,6 +60,8 @@ SYNTH_BLOCKS            := mpsn_ctrl mpsn_node mpsn_wlock
 SYNTH_RESETS_mpsn_ctrl  := rst_ni trst_ni
 SYNTH_RESETS_mpsn_node  := rst_ni inst_rst_ni
 SYNTH_RESETS_mpsn_wlock := rst_ni
+SYNTH_BLOCKS            += mpsn_lsafe
+SYNTH_RESETS_mpsn_lsafe := rst_ni
 
 # =============================================================================
 # Targets

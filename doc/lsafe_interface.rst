@@ -303,7 +303,8 @@ and REF_CLOCK at its edge and sends a clear to the reference domain, which
 clears the CLOCK latch on arrival unless its watch has expired again. The
 CLOCK bit falls when the cleared latch has crossed back, within 4
 ``ref_clk_i`` plus 4 ``clk_i`` cycles, and ENABLE stays refused until then. A
-write of ``GLOBAL_COMMAND`` with bit 0 low has no effect. A CLEAR of a laser
+write of ``GLOBAL_COMMAND`` with bit 0 low is a protected write with no
+effect, which no live cause refuses. A CLEAR of a laser
 with cause GLOBAL does not wait for CLEAR_GLOBAL, but the laser cannot be
 enabled before it.
 
@@ -400,6 +401,12 @@ counts ``clk_i`` cycles since its last change, and raises REF_CLOCK once the
 count reaches ``REF_LIMIT``. Both counts start at zero when their domain
 leaves reset, and neither waits for a first toggle to arm.
 
+Software must keep ``CLK_LIMIT`` above the length of one toggle level in
+reference cycles plus the synchronizer, 64 x f(``ref_clk_i``) / f(``clk_i``)
++ 3 (19 at 112.5 MHz), and ``REF_LIMIT`` above f(``clk_i``) /
+f(``ref_clk_i``) + 3 (21 at 25 MHz). A lower value raises the fault while
+both clocks run. The reset values hold at every allowed ratio.
+
 Timers
 ------
 
@@ -464,10 +471,12 @@ FIRST event and record                   set two edges after the cause latches
 ``ERROR_COUNT``, ``DROP_COUNT``          incremented at edge 2 of the sample
 ``irq_o``                                rises one edge after a pending bit sets, falls one edge after the
                                          last pending bit clears
-limit write check                        consistency and parity flag of the written laser recomputed one
-                                         edge after the write
-parity scan                              one laser a cycle in order, each visit updates that laser's
-                                         consistency and parity flags one edge after its read
+limit write check                        consistency and parity flags of the written laser recomputed from
+                                         the limits as they stand after the write's edge, and updated at
+                                         the next edge, where they win over a scan update
+parity scan                              one laser a cycle in order, from laser 0 in the first cycle after
+                                         reset. The laser read in cycle c has its consistency and parity
+                                         flags updated at the edge after the one that ends cycle c
 =======================================  =====================================================================
 
 Events, Record and Interrupt
@@ -495,7 +504,10 @@ The sample is that of the checker result that latched OVER_POWER,
 OVER_CURRENT or UNDER_POWER, and sample valid is low for the other causes.
 ``FIRST_TIME`` is the ``TIMESTAMP`` count of the cycle that ends with the
 latching edge. A fault whose record would be captured in the cycle of a
-write that clears FIRST is captured, and FIRST stays set.
+write that clears FIRST is captured, and FIRST stays set. Clearing FIRST
+re-arms the capture only. The record keeps its fields, and its valid bit
+stays set, until the next capture overwrites them. ``FIRST_SAMPLE`` reads
+zero while the sample valid bit is low.
 
 ``fault_o`` is the OR, in a gate cell, of a core register that is high while
 a laser is in FAULT or a global bit is set, and of the reference-domain CLOCK
