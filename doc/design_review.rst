@@ -646,15 +646,18 @@ The findings of the release 1.1 review are listed below.
        through the round-robin pick into the code table, and changes
        elsewhere in the text moved the report by tens of picoseconds.
      - medium
-     - The DAC port register loads only while empty, so ``dac_ready_i``
-       reaches its valid flop alone, at the cost of one empty cycle after
-       each transfer ("Code Table", "Cycle Timing"). The paths next in line
-       were cut as well: the servo's gains are shifted ahead of the
+     - The code table drains into a pair of output registers, the DAC port
+       register and a second register behind it, and gives up its
+       round-robin pick whenever the second register is empty. The pick and
+       the pending bits depend on registers only, ``dac_ready_i`` only
+       enables the pair and selects its inputs, and the port still
+       transfers back to back ("Code Table", "Cycle Timing"). The paths
+       next in line were cut as well: the servo's gains are shifted ahead of the
        products, whose row selects come registered from the error stage,
        the mode stage's power comparisons are registered at S3, and an
        unchanged output code is stored again without a compare.
      - ``wlock_dac_ready_latency``, and ``make synth-mpsn_wlock`` (worst
-       slack +65.0 ps in three runs)
+       slack +57.6 ps in three runs)
 
 Laser-Array Safety Monitor
 ==========================

@@ -87,11 +87,14 @@ beside its saturation and registered, and each product has its own copy of
 them for every 16 columns, so the product stage starts from registered row
 selects of limited fan-out.
 
-The DAC port register of the code table loads only while it is empty, so
-``dac_ready_i`` drives the port's valid flop alone. The round-robin pick,
-the pending bits and the pointer after the last channel offered depend on
-registers only, at the cost of one empty cycle on the port after each
-transfer.
+The code table drains into a pair of output registers, the DAC port
+register and a skid register behind it. The table gives up its round-robin
+pick whenever the skid register is empty, so the pick, the pending clears
+and the pointer after the last channel taken depend on registers only.
+``dac_ready_i`` enables the port register and decides whether the code
+taken goes to the port or to the skid register, and whether the skid
+register empties into the port. The port transfers back to back, and an
+idle port offers a new code in the second cycle after its write-back.
 
 The profile of a channel is read at S1 from the live profile registers and
 carried with the operation. A window read returns the context word at S1.
@@ -118,7 +121,7 @@ Signal                         From        To                Meaning
 ``class_we``, ``class``        engine      scheduler         class of the channel after write-back (``class_e``)
 ``token_release``              engine      scheduler         the written-back channel releases the sweep token
 ``code_valid``, ``code``       engine      code table        new output code at write-back
-``dac_busy``                   code table  scheduler         per channel, a code pending or offered
+``dac_busy``                   code table  scheduler         per channel, a code pending, held or offered
 ``wb_valid``, ``wb_events``    engine      status            events set and ``locked`` value at write-back
 ``ev_clear``                   registers   status            write-one-to-clear of one channel's events
 ``events``, ``pending``        status      registers         sticky bits and pending vector

@@ -322,8 +322,8 @@ event.
 #. ``SKIP_BUSY``: an operation of the channel is in the engine or waits in
    the event FIFO, a request of the channel is outstanding, or a window
    operation of the channel enters the engine in that cycle.
-#. ``SKIP_DAC``: a code of the channel waits in the code table or on the DAC
-   port.
+#. ``SKIP_DAC``: a code of the channel waits in the code table, in the
+   second output register or on the DAC port.
 #. ``SKIP_PORT`` (requests only): an earlier request is offered and is not
    transferred in that cycle.
 
@@ -397,15 +397,30 @@ Code Table
 
 The code table holds the latest code of each channel and a pending bit. An
 engine operation that changes a channel's output code writes the new code
-there at once, replacing a pending one. Pending codes are offered on the
-DAC port in round-robin order of channel number, starting after the channel
-last offered. The port register loads only in a cycle in which it is empty,
-and a transfer empties it for the next cycle, so ``dac_ready_i`` never
-decides which code leaves the table. A code offered on the port stays there
-until taken, and a newer code of that channel is offered after it. The port
-carries at most one code every two cycles. The table never overflows
-and the engine never waits for it. A stalled DAC port therefore only skips
-slots, by rule 2 of the skip list, and never counts as a missing sample.
+there at once, replacing a pending one. Pending codes leave the table one
+a cycle, in round-robin order of channel number starting after the channel
+last taken, into a pair of output registers. The port register drives the
+DAC port, and a second register behind it holds one code while the port
+waits.
+
+The table gives up a code in every cycle in which the second register is
+empty and a code is pending, whatever ``dac_ready_i`` is. The code goes to
+the port register when that register is empty or transfers in the same
+cycle, and to the second register otherwise. A transfer while the second
+register is full moves its code to the port register. With ``dac_ready_i``
+held high the port therefore transfers a code in every cycle while codes
+are pending, and ``dac_ready_i`` never decides which code leaves the table.
+
+A code offered on the port stays there until taken. While the port waits,
+the second register holds the code that the table gave up in the first
+cycle of the wait in which a code was pending. That is the first pending
+channel after the channel on the port, with the code it held in that cycle.
+A newer code of a channel whose code is on the port or in the second
+register stays pending in the table and is offered after it. At most two
+codes have left the table and are not yet transferred. The table never
+overflows and the engine never waits for it. A stalled DAC port therefore
+only skips slots, by rule 2 of the skip list, and never counts as a missing
+sample.
 
 Engine
 ======
@@ -740,15 +755,20 @@ and ``penable_i`` are first both high.
    its request or tick is issued until the write-back of the operation that ends it,
    and for a discarded request until it ends. A window operation makes its
    channel busy from its entering cycle to its write-back.
-#. A code written at write-back w is pending from cycle w+1. The DAC port
-   register loads in every cycle in which it is empty (``dac_valid_o`` low),
-   taking the first pending channel after the one it last offered, in
-   channel order, by the pending bits of that cycle. A code pending in cycle
-   w+1 with an idle port is therefore offered from cycle w+2. A transfer in
-   cycle t leaves the port empty in cycle t+1, so the next code is offered
-   from cycle t+2 at the earliest, with ``dac_valid_o`` low in cycle t+1.
-   This is one cycle later than a port that reloads in its transfer cycle.
-   After reset the search starts at channel 0.
+#. A code written at write-back w is pending from cycle w+1. In every
+   cycle x in which the second output register is empty and a code is
+   pending, the table gives up the first pending channel after the one last
+   taken, in channel order and wrapping from the last channel to channel 0,
+   by the pending bits and codes of cycle x. Its pending bit is clear from
+   cycle x+1 unless the channel is written at write-back x. The code is
+   offered from cycle x+1 if the port is empty in cycle x or transfers in
+   cycle x. Otherwise it waits in the second register, the table gives up
+   no further code meanwhile, and the code is offered from the cycle after
+   the transfer of the code on the port. A code pending in
+   cycle w+1 with an idle port is therefore offered from cycle w+2, and a
+   transfer in cycle t is followed by the next code from cycle t+1 when a
+   code is pending in cycle t or waits in the second register. After reset
+   both registers are empty and the search starts at channel 0.
 
 The output latencies are listed below, counted from the write-back cycle w.
 

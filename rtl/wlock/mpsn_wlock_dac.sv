@@ -63,14 +63,17 @@ module mpsn_wlock_dac
   // Round-robin pick
   // ===========================================================================
 
-  // Channels above the one last offered come first, then the search wraps to
+  // Channels above the one last taken come first, then the search wraps to
   // channel 0. Both searches run side by side on the masked and the whole
   // pending vector, each a prefix OR of log depth.
   logic  [NumChannels-1:0] after_q;
   logic  [NumChannels-1:0] upper;
   logic  [NumChannels-1:0] pick;
+  logic                    any_pending;
+  logic                    take;
   logic                    port_valid_q;
   logic                    port_load;
+  logic                    skid_valid_q;
   chan_t                   pick_chan;
   code_t                   pick_code;
 
@@ -84,10 +87,14 @@ module mpsn_wlock_dac
     return spread;
   endfunction
 
-  assign upper = pending_q & after_q;
-  assign pick = (upper != '0) ? (upper & ~lower_set(upper)) : (pending_q & ~lower_set(pending_q));
-  assign port_load = !port_valid_q;
-  assign taken = port_load ? pick : '0;
+  assign upper       = pending_q & after_q;
+  assign pick        = (upper != '0) ? (upper & ~lower_set(upper)) : (pending_q & ~lower_set(pending_q));
+  assign any_pending = pending_q != '0;
+
+  // The table gives up a code whenever the skid register is free, so the
+  // pick and the pending clears see registers only
+  assign take  = !skid_valid_q && any_pending;
+  assign taken = skid_valid_q ? '0 : pick;
 
   always_comb begin
     pick_chan = '0;
@@ -98,22 +105,33 @@ module mpsn_wlock_dac
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_q <= '0;
+    end else if (take) begin
+      after_q <= lower_set(pick);
+    end
+  end
+
   // ===========================================================================
   // DAC port
   // ===========================================================================
 
-  // The port loads only while empty, so dac_ready_i clears the valid flop
-  // and reaches nothing else. A transfer leaves the port empty for one cycle.
+  // The skid register fills only behind a waiting port register, and
+  // dac_ready_i only enables the pair
   chan_t port_chan_q;
   code_t port_code_q;
+  chan_t skid_chan_q;
+  code_t skid_code_q;
 
+  assign port_load = !port_valid_q || dac_ready_i;
+
+  // Port register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_valid_q <= 1'b0;
     end else if (port_load) begin
-      port_valid_q <= pending_q != '0;
-    end else if (dac_ready_i) begin
-      port_valid_q <= 1'b0;
+      port_valid_q <= skid_valid_q || any_pending;
     end
   end
 
@@ -121,11 +139,33 @@ module mpsn_wlock_dac
     if (!rst_ni) begin
       port_chan_q <= '0;
       port_code_q <= '0;
-      after_q     <= '0;
-    end else if (port_load && (pending_q != '0)) begin
+    end else if (port_load && skid_valid_q) begin
+      port_chan_q <= skid_chan_q;
+      port_code_q <= skid_code_q;
+    end else if (port_load && any_pending) begin
       port_chan_q <= pick_chan;
       port_code_q <= pick_code;
-      after_q     <= lower_set(pick);
+    end
+  end
+
+  // Skid register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else if (!port_load) begin
+      skid_valid_q <= skid_valid_q || any_pending;
+    end else begin
+      skid_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_chan_q <= '0;
+      skid_code_q <= '0;
+    end else if (take) begin
+      skid_chan_q <= pick_chan;
+      skid_code_q <= pick_code;
     end
   end
 
@@ -136,7 +176,8 @@ module mpsn_wlock_dac
 
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      busy_o[c] = pending_q[c] || (port_valid_q && (port_chan_q == ChanW'(c)));
+      busy_o[c] = pending_q[c] || (port_valid_q && (port_chan_q == ChanW'(c))) ||
+                  (skid_valid_q && (skid_chan_q == ChanW'(c)));
     end
   end
 
@@ -150,17 +191,38 @@ module mpsn_wlock_dac
   `MPSN_ASSERT_KNOWN(a_write_known, wr_valid_i ? {wr_chan_i, wr_code_i} : '0, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(a_port_known, dac_valid_o ? {dac_chan_o, dac_code_o} : '0, clk_i, rst_ni)
 
-  `MPSN_ASSERT(a_port_held, waiting_o |=> dac_valid_o && $stable({dac_chan_o, dac_code_o}), clk_i,
-               rst_ni)
-  `MPSN_ASSERT(a_pick_one, $onehot0(pick) && ((pick != '0) == (pending_q != '0)), clk_i, rst_ni)
+  `MPSN_ASSERT(a_pick_one, $onehot0(pick) && ((pick != '0) == any_pending), clk_i, rst_ni)
   `MPSN_ASSERT(a_pick_pending, (pick & ~pending_q) == '0, clk_i, rst_ni)
   if (NumChannels < MaxChannels) begin : g_range
     `MPSN_ASSERT(a_port_range, dac_valid_o |-> dac_chan_o <= LastChan, clk_i, rst_ni)
     `MPSN_ASSERT(a_write_range, wr_valid_i |-> wr_chan_i <= LastChan, clk_i, rst_ni)
   end
 
-  // An idle port takes a pending code at once, and a transfer empties it
-  `MPSN_ASSERT(a_idle_loads, !dac_valid_o && (pending_q != '0) |=> dac_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT(a_empty_after_transfer, dac_valid_o && dac_ready_i |=> !dac_valid_o, clk_i, rst_ni)
+  // Port handshake
+  `MPSN_ASSERT(a_valid_held, waiting_o |=> dac_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_data_stable, waiting_o |=> $stable({dac_chan_o, dac_code_o}), clk_i, rst_ni)
+  `MPSN_ASSERT(a_skid_behind_port, skid_valid_q |-> port_valid_q, clk_i, rst_ni)
+
+  // An idle port takes a pending code at once, and a transfer is followed
+  // by the next code while one is pending or in the skid register
+  `MPSN_ASSERT(a_idle_loads, !dac_valid_o && any_pending |=> dac_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_back_to_back, dac_valid_o && dac_ready_i && (skid_valid_q || any_pending) |=>
+               dac_valid_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Codes taken from the table and not yet transferred
+  logic [1:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 2'(take) - 2'(dac_valid_o && dac_ready_i);
+    end
+  end
+
+  `MPSN_ASSERT(a_in_flight, (in_flight_q <= 2'd2) &&
+               (in_flight_q == 2'(port_valid_q) + 2'(skid_valid_q)), clk_i, rst_ni)
+`endif
 
 endmodule
