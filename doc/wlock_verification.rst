@@ -38,12 +38,13 @@ Reference Model and Scoreboard
 The reference model (``dv/wlock/model``) was written from the specification
 alone. It holds the context of every channel and a cycle model of the
 registers, the slot timer, the request table with its timeouts, the event
-FIFO, the engine's eight-cycle occupancy, the code table and the status
-unit, stepped once a clock from the inputs the block sees. The passive
-scoreboard ``mpsn_wlock_sb`` is bound to every port of the block in every
-top-level test and compares each ADC request, each DAC write, each APB
-answer (``pready_o``, ``pslverr_o`` and ``prdata_o``), ``locked_o`` and
-``irq_o`` with the model in every cycle. It follows resets in mid-traffic.
+FIFO, the engine's eight-cycle occupancy, the code table with its two output
+registers and the status unit, stepped once a clock from the inputs the
+block sees. The passive scoreboard ``mpsn_wlock_sb`` is bound to every port
+of the block in every top-level test and compares each ADC request, each DAC
+write, each APB answer (``pready_o``, ``pslverr_o`` and ``prdata_o``),
+``locked_o`` and ``irq_o`` with the model in every cycle. It follows resets
+in mid-traffic.
 
 Two kinds of read are compared with a tolerance, because the specification
 does not fix the cycle in which an event reaches them: the seven scheduler
@@ -131,17 +132,24 @@ Tests                                     Check
                                           update start, each from LOCKED with UNLOCKED and one lock loss;
                                           HOLD, ``hold_i``, MANUAL and DISABLE from LOCKED with neither
 ``wlock_dac_ready_latency``               a code offered in the cycle after ``pready_o`` of its command from
-                                          an idle port, a burst of five codes one every two cycles,
-                                          ``dac_valid_o`` low after every transfer, and under 50 % random
-                                          ready the codes of each channel on the port in the order written
-                                          to the code table, ending with the last one
+                                          an idle port, and five codes behind a stall (one on the port, one
+                                          in the second register, three in the table) transferred in five
+                                          consecutive cycles from the first cycle of ``dac_ready_i`` high.
+                                          Two stalls write newer codes of the channels on the port and in
+                                          the second register. Then 300 commands run under random ready
+                                          (10 to 90 %) and stalls of up to 200 cycles. Every transfer must
+                                          equal the model's, and every code written must be transferred
+                                          once and in order or replaced while pending, the last one of
+                                          each channel transferred
 ``wlock_acquire_reset_small``             5 channels acquired over the reset sweep range, against the
                                           Acquisition target
-``wlock_dac_round_robin``                 five stalls of the DAC port with codes of other channels waiting,
-                                          in four of them also a newer code of the offered channel, and the
-                                          port order checked against the round-robin rule of the code table;
-                                          a start at the offered channel or at channel 0, each planted in a
-                                          copy of the RTL, fails it
+``wlock_dac_round_robin``                 five stalls of the DAC port with codes on the port, in the second
+                                          register and in the table, in four of them also newer codes of the
+                                          port or second-register channel. The port order is checked against
+                                          the round-robin rule from the channel last taken, and the codes
+                                          must leave in consecutive cycles. The rounds are chosen so that a
+                                          search after the port channel, from channel 0 or at the channel
+                                          last taken would give another order
 ``wlock_engine_servo_1``                  the servo operands at their limits, as in the table of section 1
 ``wlock_engine_extreme_1``                random test with Kp, Ki, the shifts and ``SLEW`` drawn at their
                                           limits now and then

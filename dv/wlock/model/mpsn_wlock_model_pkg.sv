@@ -887,6 +887,13 @@ package mpsn_wlock_model_pkg;
   } wb_slot_t;
 
   typedef struct {
+    longint      cycle;
+    int unsigned chan;
+    code_t       code;
+    longint      serial;
+  } dac_transfer_t;
+
+  typedef struct {
     longint    admit;
     model_op_t op;
   } admitted_t;
@@ -951,17 +958,31 @@ package mpsn_wlock_model_pkg;
     bit              hold_d1;
     bit              hold_d2;
 
-    // Code table
+    // Code table, port register and second register
     bit              pending      [MaxChannels];
     code_t           table_code   [MaxChannels];
+    longint          table_serial [MaxChannels];
     bit              dac_valid;
     int unsigned     dac_chan;
     code_t           dac_code;
-    int unsigned     last_offered;
+    longint          dac_serial;
+    bit              second_valid;
+    int unsigned     second_chan;
+    code_t           second_code;
+    longint          second_serial;
+    int unsigned     last_taken;
+    longint          next_serial;
 
-    // Codes written to the table, for a test that follows them to the port
+    // Codes written to the table and transferred, for tests that follow them
+    // to the port. Every written code gets a serial number.
     bit              history_on;
-    code_t           history      [MaxChannels][$];
+    longint          history_serial [MaxChannels][$];
+    dac_transfer_t   transfers    [$];
+    longint          n_replaced;
+    longint          n_behind;
+    longint          n_second_moves;
+    longint          n_back_to_back;
+    longint          last_transfer;
 
     // APB
     access_t         acc;
@@ -1024,6 +1045,7 @@ package mpsn_wlock_model_pkg;
         requests[c]     = '{default: 0};
         pending[c]      = 1'b0;
         table_code[c]   = '0;
+        table_serial[c] = 0;
       end
       fifo.delete();
       host_ops.delete();
@@ -1044,7 +1066,13 @@ package mpsn_wlock_model_pkg;
       dac_valid     = 1'b0;
       dac_chan      = 0;
       dac_code      = '0;
-      last_offered  = num_channels - 1;
+      dac_serial    = 0;
+      second_valid  = 1'b0;
+      second_chan   = 0;
+      second_code   = '0;
+      second_serial = 0;
+      last_taken    = num_channels - 1;
+      last_transfer = -10;
       clear_access();
       status_prev   = '0;
       release_cycle = cycle + 1;
@@ -1372,6 +1400,9 @@ package mpsn_wlock_model_pkg;
       bit          rsp_event_valid;
       model_op_t   timeout_events[$];
       bit          port_load;
+      bit          take;
+      bit          transfer;
+      int unsigned take_chan;
       int unsigned chan;
       bit          busy;
       bit          port_held;
@@ -1545,7 +1576,8 @@ package mpsn_wlock_model_pkg;
           // waits, as the port register loads when it is empty or transfers
           port_held = port_valid && !in.adc_req_ready;
           busy      = in_flight(chan) || fifo_holds(chan) || requests[chan].valid;
-          dac_wait = pending[chan] || (dac_valid && dac_chan == chan);
+          dac_wait  = pending[chan] || (dac_valid && dac_chan == chan) ||
+                      (second_valid && second_chan == chan);
           if (trace) begin
             $display("MODEL   [%0d] slot chan %0d %s%s%s%s", cycle, chan,
                      want_request ? "request" : "tick", busy ? " busy" : "",
@@ -1670,24 +1702,51 @@ package mpsn_wlock_model_pkg;
         end
       end
 
-      // DAC port, from the pending codes of this cycle. The register loads
-      // only when empty, so a transfer leaves it empty for one cycle.
-      if (dac_valid && in.dac_ready) begin
-        n_dac++;
-        dac_valid = 1'b0;
-      end else if (!dac_valid) begin
+      // Table pick, from the pending bits and codes of this cycle. It does
+      // not look at dac_ready_i, only at the second register.
+      take = 1'b0;
+      if (!second_valid) begin
         for (int i = 1; i <= num_channels; i++) begin
-          chan = (last_offered + i) % num_channels;
+          chan = (last_taken + i) % num_channels;
           if (pending[chan]) begin
-            if (trace) $display("MODEL   [%0d] DAC loads chan %0d code %h", cycle, chan, table_code[chan]);
-            dac_valid     = 1'b1;
-            dac_chan      = chan;
-            dac_code      = table_code[chan];
+            take          = 1'b1;
+            take_chan     = chan;
             pending[chan] = 1'b0;
-            last_offered  = chan;
+            last_taken    = chan;
             break;
           end
         end
+      end
+
+      // Port register and second register
+      transfer = dac_valid && in.dac_ready;
+      if (transfer) begin
+        n_dac++;
+        if (last_transfer == cycle - 1) n_back_to_back++;
+        last_transfer = cycle;
+        if (history_on) transfers.push_back(dac_transfer_t'{cycle, dac_chan, dac_code, dac_serial});
+      end
+      if (transfer && second_valid) begin
+        if (trace) $display("MODEL   [%0d] DAC port takes chan %0d from the second register", cycle, second_chan);
+        n_second_moves++;
+        dac_chan     = second_chan;
+        dac_code     = second_code;
+        dac_serial   = second_serial;
+        second_valid = 1'b0;
+      end else if (take && (transfer || !dac_valid)) begin
+        if (trace) $display("MODEL   [%0d] DAC port loads chan %0d code %h", cycle, take_chan, table_code[take_chan]);
+        dac_valid  = 1'b1;
+        dac_chan   = take_chan;
+        dac_code   = table_code[take_chan];
+        dac_serial = table_serial[take_chan];
+      end else if (take) begin
+        if (trace) $display("MODEL   [%0d] DAC second register loads chan %0d code %h", cycle, take_chan, table_code[take_chan]);
+        second_valid  = 1'b1;
+        second_chan   = take_chan;
+        second_code   = table_code[take_chan];
+        second_serial = table_serial[take_chan];
+      end else if (transfer) begin
+        dac_valid = 1'b0;
       end
 
       // Global write, ahead of the engine's event bits, which win
@@ -1713,9 +1772,15 @@ package mpsn_wlock_model_pkg;
                    result.code);
         end
         if (result.code_valid) begin
-          table_code[chan] = result.code;
-          pending[chan]    = 1'b1;
-          if (history_on) history[chan].push_back(result.code);
+          if (pending[chan]) n_replaced++;
+          if ((dac_valid && dac_chan == chan) || (second_valid && second_chan == chan)) begin
+            n_behind++;
+          end
+          next_serial++;
+          table_code[chan]   = result.code;
+          table_serial[chan] = next_serial;
+          pending[chan]      = 1'b1;
+          if (history_on) history_serial[chan].push_back(next_serial);
         end
         if (result.host && acc.active && acc.window && !acc.done) begin
           acc.done   = 1'b1;

@@ -462,34 +462,37 @@ task automatic test_window_next_update();
 endtask
 
 // =============================================================================
-// dac_round_robin: pending codes leave the stalled port in channel order from
-// the channel after the one offered
+// dac_round_robin: pending codes leave the table in channel order from the
+// channel after the one last taken
 // =============================================================================
 
 // DAC transfers in port order
-bit order_log_on;
-int order_chan [$];
-int order_code [$];
+bit     order_log_on;
+int     order_chan  [$];
+int     order_code  [$];
+longint order_cycle [$];
 
 always @(posedge clk_i) begin
   if (order_log_on && !sampled_in_reset() && dac_valid_o === 1'b1 && dac_ready_i === 1'b1) begin
     order_chan.push_back(int'(dac_chan_o));
     order_code.push_back(int'(dac_code_o));
+    order_cycle.push_back(cycle);
   end
 end
 
-// Order of the rule with the search starting at start_at, from the port
-// channel on (the offered code goes first whatever the rule)
-function automatic void order_of(int port, logic [63:0] pending, bit newer, int start_at,
+// Port order of a round with the table searched from the channel after
+// start_after. The codes on the port and in the second register go first
+// whatever the rule.
+function automatic void order_of(int port, int second, logic [63:0] pending, int start_after,
                                  output int chans [$]);
   logic [63:0] left;
   chans.delete();
   chans.push_back(port);
+  chans.push_back(second);
   left = pending;
-  left[port] = newer;
-  for (int i = 0; i < NumChannels; i++) begin
+  for (int i = 1; i <= NumChannels; i++) begin
     int q;
-    q = (start_at + i) % NumChannels;
+    q = (start_after + i) % NumChannels;
     if (left[q]) begin
       chans.push_back(q);
       left[q] = 1'b0;
@@ -518,23 +521,26 @@ task automatic wait_dac_idle(string what);
   end
 endtask
 
-// One stall with the port on channel port and the others of pending waiting
-task automatic order_round(int port, logic [63:0] pending, bit newer, inout int beat_after,
-                           inout int beat_zero);
+// One stall with the code of channel port offered, that of channel second in
+// the second register and those of others pending. A newer code of the port
+// or second channel is written last. Every channel starts in HOLD.
+task automatic order_round(int port, int second, logic [63:0] others, bit newer_port,
+                           bit newer_second, inout int beat_port, inout int beat_zero,
+                           inout int beat_at);
   int          bias [NumChannels];
-  int          amplitude;
   int          offered;
   int          want [$];
-  int          after_at [$];
+  int          after_port [$];
   int          at_zero [$];
+  int          at_taken [$];
+  logic [63:0] pending;
   logic [DataW-1:0] data;
   string       what;
 
-  what = $sformatf("round robin, port %0d", port);
+  what = $sformatf("round robin, port %0d, second %0d", port, second);
   for (int q = 0; q < NumChannels; q++) begin
     read_bias(q, bias[q]);
   end
-  amplitude = dither_amplitude(port);
 
   dac_stall = 1'b1;
   wait_cycles(4);
@@ -552,16 +558,20 @@ task automatic order_round(int port, logic [63:0] pending, bit newer, inout int 
   end
   offered = int'(dac_code_o);
 
-  // Other codes written in the reverse of their port order, the port
-  // channel's newer code last
+  // The first code written while the port waits fills the second register.
+  // The others follow in the reverse of their port order.
+  send_command(second, CmdRelease);
   for (int i = NumChannels - 1; i >= 1; i--) begin
     int q;
-    q = (port + i) % NumChannels;
-    if (pending[q]) begin
+    q = (second + i) % NumChannels;
+    if (others[q]) begin
       send_command(q, CmdRelease);
     end
   end
-  if (newer) begin
+  if (newer_second) begin
+    send_command(second, CmdHold);
+  end
+  if (newer_port) begin
     send_command(port, CmdHold);
   end
   if (dac_valid_o !== 1'b1 || int'(dac_chan_o) != port || int'(dac_code_o) != offered) begin
@@ -575,14 +585,19 @@ task automatic order_round(int port, logic [63:0] pending, bit newer, inout int 
   // Stall ends, every waiting code leaves in one burst
   order_chan.delete();
   order_code.delete();
+  order_cycle.delete();
   order_log_on = 1'b1;
   dac_stall    = 1'b0;
   wait_cycles(48);
   order_log_on = 1'b0;
 
-  order_of(port, pending, newer, port + 1, want);
-  order_of(port, pending, newer, port, after_at);
-  order_of(port, pending, newer, 0, at_zero);
+  pending         = others;
+  pending[port]   = newer_port;
+  pending[second] = newer_second;
+  order_of(port, second, pending, second, want);
+  order_of(port, second, pending, port, after_port);
+  order_of(port, second, pending, NumChannels - 1, at_zero);
+  order_of(port, second, pending, (second + NumChannels - 1) % NumChannels, at_taken);
   if (order_chan != want) begin
     fail($sformatf("%s: DAC order %s, expected %s", what, chan_list(order_chan), chan_list(want)));
   end else begin
@@ -590,25 +605,33 @@ task automatic order_round(int port, logic [63:0] pending, bit newer, inout int 
       int q;
       int code;
       q    = want[i];
-      code = (q == port && i > 0) ? bias[q] : bias[q] + amplitude;
+      code = (i >= 2 && (q == port || q == second)) ? bias[q] : bias[q] + dither_amplitude(q);
       if (order_code[i] != code) begin
         fail($sformatf("%s: channel %0d code %0d in place %0d, expected %0d", what, q,
                        order_code[i], i, code));
       end
+      if (i > 0 && order_cycle[i] != order_cycle[i-1] + 1) begin
+        fail($sformatf("%s: transfer %0d in cycle %0d, %0d cycles after the one before", what, i,
+                       order_cycle[i], order_cycle[i] - order_cycle[i-1]));
+      end
     end
   end
-  if (after_at != want) begin
-    beat_after++;
+  if (after_port != want) begin
+    beat_port++;
   end
   if (at_zero != want) begin
     beat_zero++;
   end
-  summary($sformatf("dac_round_robin: port %0d%s, order %s", port, newer ? " with a newer code" : "",
+  if (at_taken != want) begin
+    beat_at++;
+  end
+  summary($sformatf("dac_round_robin: port %0d, second %0d%s%s, order %s", port, second,
+                    newer_port ? ", newer port code" : "", newer_second ? ", newer second code" : "",
                     chan_list(order_chan)));
 
   // Every channel held again, the port idle
   for (int q = 0; q < NumChannels; q++) begin
-    if (pending[q] || (q == port && !newer)) begin
+    if (others[q] || (q == port && !newer_port) || (q == second && !newer_second)) begin
       send_command(q, CmdHold);
     end
   end
@@ -616,8 +639,9 @@ task automatic order_round(int port, logic [63:0] pending, bit newer, inout int 
 endtask
 
 task automatic test_dac_round_robin();
-  int beat_after;
+  int beat_port;
   int beat_zero;
+  int beat_at;
 
   if (NumChannels != 5) begin
     fail("the dac_round_robin test needs five channels");
@@ -635,21 +659,23 @@ task automatic test_dac_round_robin();
     expect_held(c, ModeLocking, -1, "round robin set-up");
   end
 
-  beat_after = 0;
-  beat_zero  = 0;
-  order_round(2, 64'b11011, 1'b1, beat_after, beat_zero);
-  order_round(4, 64'b01111, 1'b1, beat_after, beat_zero);
-  order_round(3, 64'b10010, 1'b1, beat_after, beat_zero);
-  order_round(1, 64'b01001, 1'b0, beat_after, beat_zero);
-  order_round(0, 64'b10100, 1'b1, beat_after, beat_zero);
+  beat_port = 0;
+  beat_zero = 0;
+  beat_at   = 0;
+  order_round(2, 4, 64'b01010, 1'b1, 1'b1, beat_port, beat_zero, beat_at);
+  order_round(4, 1, 64'b01001, 1'b0, 1'b1, beat_port, beat_zero, beat_at);
+  order_round(0, 3, 64'b10010, 1'b1, 1'b0, beat_port, beat_zero, beat_at);
+  order_round(1, 2, 64'b00001, 1'b0, 1'b0, beat_port, beat_zero, beat_at);
+  order_round(3, 0, 64'b10100, 1'b1, 1'b1, beat_port, beat_zero, beat_at);
 
-  // Rounds that a search from the offered channel or from 0 would fail
-  if (beat_after == 0 || beat_zero == 0) begin
-    fail($sformatf("round robin: the rounds tell the rule apart from a start at the offered channel %0d time(s), from channel 0 %0d time(s)",
-                   beat_after, beat_zero));
+  // Rounds whose order a search after the port channel, from channel 0 or
+  // from the taken channel itself would change
+  if (beat_port == 0 || beat_zero == 0 || beat_at == 0) begin
+    fail($sformatf("round robin: the rounds tell the rule apart from a search after the port channel %0d time(s), from channel 0 %0d time(s), at the taken channel %0d time(s)",
+                   beat_port, beat_zero, beat_at));
   end
-  summary($sformatf("dac_round_robin: 5 rounds, %0d tell a start at the offered channel apart, %0d a start at channel 0",
-                    beat_after, beat_zero));
+  summary($sformatf("dac_round_robin: 5 rounds, %0d tell a search after the port channel apart, %0d a search from channel 0, %0d a search at the taken channel",
+                    beat_port, beat_zero, beat_at));
 
   // Loops resume
   for (int c = 0; c < NumChannels; c++) begin

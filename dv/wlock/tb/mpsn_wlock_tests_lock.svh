@@ -506,29 +506,18 @@ task automatic test_unlock_on_fault();
 endtask
 
 // =============================================================================
-// dac_ready_latency: one code every two cycles, none lost or reordered
+// dac_ready_latency: back-to-back transfers, none lost, doubled or reordered
 // =============================================================================
 
-// Every transfer leaves dac_valid_o low in the next cycle
-bit          port_rule_on;
-int unsigned port_transfers;
-longint      port_last_transfer;
-longint      window_ready_cycle;
-longint      dac_rise_cycle;
-bit          dac_valid_last;
+// Cycles of the last pready_o and of the last rise of dac_valid_o
+longint window_ready_cycle;
+longint dac_rise_cycle;
+bit     dac_valid_last;
 
 always @(posedge clk_i) begin
   if (sampled_in_reset()) begin
-    port_last_transfer = -10;
-    dac_valid_last     = 1'b0;
+    dac_valid_last = 1'b0;
   end else begin
-    if (port_rule_on && port_last_transfer == cycle - 1 && dac_valid_o !== 1'b0) begin
-      fail($sformatf("DAC port valid in cycle %0d, right after a transfer", cycle));
-    end
-    if (dac_valid_o === 1'b1 && dac_ready_i === 1'b1) begin
-      port_last_transfer = cycle;
-      port_transfers++;
-    end
     if (dac_valid_o === 1'b1 && !dac_valid_last) begin
       dac_rise_cycle = cycle;
     end
@@ -539,38 +528,84 @@ always @(posedge clk_i) begin
   end
 end
 
-// Codes of channel c on the port against those written to its table entry:
-// in order, each at most once, ending with the last one written
-function automatic int code_order(int c, string what);
-  int next;
-  int size;
-  next = 0;
-  size = u_sb.model.history[c].size();
-  for (int i = 0; i < code_log[c].size(); i++) begin
-    while (next < size && int'(u_sb.model.history[c][next]) != code_log[c][i]) begin
-      next++;
-    end
-    if (next >= size) begin
-      fail($sformatf("%s: channel %0d code %0d (transfer %0d) not in the order written", what, c,
-                     code_log[c][i], i));
-      return 0;
-    end
-    next++;
+localparam int ReadyPercents [4] = '{10, 30, 60, 90};
+
+// Port transfers against those of the model, and every code written to the
+// table either transferred once, in order, or replaced while pending
+function automatic void check_transfers(longint replaced, string what);
+  longint last_serial [NumChannels];
+  longint written;
+
+  if (order_chan.size() != u_sb.model.transfers.size()) begin
+    fail($sformatf("%s: %0d transfers on the port, %0d in the model", what, order_chan.size(),
+                   u_sb.model.transfers.size()));
+    return;
   end
-  if (size == 0 || code_log[c].size() == 0 ||
-      code_log[c][code_log[c].size() - 1] != int'(u_sb.model.history[c][size - 1])) begin
-    fail($sformatf("%s: channel %0d last code written never reached the DAC", what, c));
+  foreach (order_chan[i]) begin
+    mpsn_wlock_model_pkg::dac_transfer_t model_transfer;
+    model_transfer = u_sb.model.transfers[i];
+    if (order_chan[i] != int'(model_transfer.chan) || order_code[i] != int'(model_transfer.code) ||
+        order_cycle[i] != model_transfer.cycle) begin
+      fail($sformatf("%s: transfer %0d is channel %0d code %0d in cycle %0d, the model has channel %0d code %0d in cycle %0d",
+                     what, i, order_chan[i], order_code[i], order_cycle[i], model_transfer.chan,
+                     model_transfer.code, model_transfer.cycle));
+      return;
+    end
   end
-  return size - code_log[c].size();
+
+  // Serial numbers of each channel rise from transfer to transfer
+  foreach (last_serial[c]) begin
+    last_serial[c] = 0;
+  end
+  foreach (u_sb.model.transfers[i]) begin
+    int unsigned c;
+    c = u_sb.model.transfers[i].chan;
+    if (u_sb.model.transfers[i].serial <= last_serial[c]) begin
+      fail($sformatf("%s: channel %0d code %0d in cycle %0d doubled or out of order", what, c,
+                     u_sb.model.transfers[i].code, u_sb.model.transfers[i].cycle));
+    end
+    last_serial[c] = u_sb.model.transfers[i].serial;
+  end
+
+  written = 0;
+  for (int c = 0; c < NumChannels; c++) begin
+    int size;
+    size     = u_sb.model.history_serial[c].size();
+    written += size;
+    if (size > 0 && u_sb.model.history_serial[c][size - 1] != last_serial[c]) begin
+      fail($sformatf("%s: the last code written for channel %0d never reached the DAC", what, c));
+    end
+  end
+  if (written != longint'(order_chan.size()) + replaced) begin
+    fail($sformatf("%s: %0d codes written, %0d transferred and %0d replaced while pending", what,
+                   written, order_chan.size(), replaced));
+  end
+endfunction
+
+function automatic void log_clear();
+  order_chan.delete();
+  order_code.delete();
+  order_cycle.delete();
+  u_sb.model.transfers.delete();
+  for (int c = 0; c < NumChannels; c++) begin
+    u_sb.model.history_serial[c].delete();
+  end
 endfunction
 
 task automatic test_dac_ready_latency();
-  int          replaced;
-  int          transfers;
-  int          gaps;
-  int          failed;
-  longint      last;
-  int          latency [NumChannels];
+  int     failed;
+  int     latency [NumChannels];
+  int     bias [NumChannels];
+  longint ready_cycle;
+  int     gaps;
+  int     beat_port;
+  int     beat_zero;
+  int     beat_at;
+  bit     held [NumChannels];
+  longint replaced;
+  longint behind;
+  longint moves;
+  longint back_to_back;
 
   if (NumChannels != 5) begin
     fail("the dac_ready_latency test needs five channels");
@@ -581,7 +616,6 @@ task automatic test_dac_ready_latency();
   start_run();
   acquire(0, NumChannels - 1);
   wait_frames(10);
-  port_rule_on = 1'b1;
 
   // From an idle port a code is offered two cycles after its write-back,
   // which is the cycle after pready_o of the command
@@ -604,68 +638,117 @@ task automatic test_dac_ready_latency();
     wait_dac_idle("latency");
   end
 
-  // Codes of every channel waiting behind a stall leave one every two cycles
+  // Burst behind a stall: channel 0 on the port, channel 1 in the second
+  // register, the others pending. With dac_ready_i high from the end of the
+  // stall every code leaves in its own cycle, in channel order.
+  for (int c = 0; c < NumChannels; c++) begin
+    read_bias(c, bias[c]);
+  end
   dac_stall = 1'b1;
   wait_cycles(4);
   for (int c = 0; c < NumChannels; c++) begin
     send_command(c, CmdRelease);
   end
-  last      = -1;
-  gaps      = 0;
-  transfers = 0;
-  dac_stall = 1'b0;
-  for (int i = 0; i < 40 && transfers < NumChannels; i++) begin
+  order_chan.delete();
+  order_code.delete();
+  order_cycle.delete();
+  order_log_on = 1'b1;
+  dac_stall    = 1'b0;
+  ready_cycle  = -1;
+  for (int i = 0; i < 8 && ready_cycle < 0; i++) begin
     @(posedge clk_i);
-    if (dac_valid_o === 1'b1 && dac_ready_i === 1'b1) begin
-      if (last >= 0 && cycle - last != 2) begin
-        gaps++;
-      end
-      last = cycle;
-      transfers++;
+    if (dac_ready_i === 1'b1) begin
+      ready_cycle = cycle;
     end
   end
-  if (transfers < NumChannels || gaps != 0) begin
-    fail($sformatf("burst after the stall: %0d transfers, %0d not two cycles after the one before",
-                   transfers, gaps));
+  wait_cycles(24);
+  order_log_on = 1'b0;
+  gaps = 0;
+  if (order_chan.size() != NumChannels) begin
+    fail($sformatf("burst after the stall: %0d transfers, expected %0d", order_chan.size(),
+                   NumChannels));
+  end else begin
+    for (int i = 0; i < NumChannels; i++) begin
+      if (order_chan[i] != i || order_code[i] != bias[i] + dither_amplitude(i)) begin
+        fail($sformatf("burst after the stall: transfer %0d is channel %0d code %0d, expected channel %0d code %0d",
+                       i, order_chan[i], order_code[i], i, bias[i] + dither_amplitude(i)));
+      end
+      if (order_cycle[i] != ready_cycle + i) begin
+        gaps++;
+      end
+    end
+  end
+  if (gaps != 0) begin
+    string cycles;
+    cycles = "";
+    foreach (order_cycle[i]) begin
+      cycles = {cycles, $sformatf(" %0d", order_cycle[i])};
+    end
+    fail($sformatf("burst after the stall: ready high from cycle %0d, transfers in cycles%s",
+                   ready_cycle, cycles));
   end
 
-  // Random dac_ready_i with every loop running, then every code drained
-  for (int c = 0; c < NumChannels; c++) begin
-    wait_locked(c, 12 * update_cycles(), "lock before the random ready");
-  end
+  // Newer codes of the channels on the port and in the second register
   for (int c = 0; c < NumChannels; c++) begin
     send_command(c, CmdHold);
   end
-  wait_dac_idle("random ready set-up");
-  for (int c = 0; c < NumChannels; c++) begin
-    u_sb.model.history[c].delete();
-    log_start(c);
-  end
+  wait_dac_idle("register pair set-up");
+  beat_port = 0;
+  beat_zero = 0;
+  beat_at   = 0;
+  order_round(2, 4, 64'b01010, 1'b1, 1'b1, beat_port, beat_zero, beat_at);
+  order_round(1, 3, 64'b10001, 1'b1, 1'b1, beat_port, beat_zero, beat_at);
+
+  // Random ready and short stalls with the loops running, and commands that
+  // write newer codes while older ones wait in the table or the registers
+  log_clear();
+  replaced     = u_sb.model.n_replaced;
+  behind       = u_sb.model.n_behind;
+  moves        = u_sb.model.n_second_moves;
+  back_to_back = u_sb.model.n_back_to_back;
   u_sb.model.history_on = 1'b1;
-  dac_ready_pct = 50;
+  order_log_on          = 1'b1;
   for (int c = 0; c < NumChannels; c++) begin
     send_command(c, CmdRelease);
+    held[c] = 1'b0;
   end
-  wait_cycles(6 * update_cycles());
-  dac_ready_pct = 100;
+  for (int i = 0; i < 300; i++) begin
+    int c;
+    c = $urandom_range(0, NumChannels - 1);
+    send_command(c, held[c] ? CmdRelease : CmdHold);
+    held[c] = !held[c];
+    if (i % 20 == 0) begin
+      dac_ready_pct = ReadyPercents[$urandom_range(0, 3)];
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      dac_stall_until = cycle + $urandom_range(1, 200);
+    end
+    wait_cycles($urandom_range(0, 40));
+  end
+  dac_ready_pct   = 100;
+  dac_stall_until = 0;
   for (int c = 0; c < NumChannels; c++) begin
-    send_command(c, CmdHold);
+    if (!held[c]) begin
+      send_command(c, CmdHold);
+    end
   end
   wait_dac_idle("random ready drain");
   u_sb.model.history_on = 1'b0;
-  replaced  = 0;
-  transfers = 0;
-  for (int c = 0; c < NumChannels; c++) begin
-    code_log_on[c] = 1'b0;
-    transfers += code_log[c].size();
-    replaced  += code_order(c, "random ready");
+  order_log_on          = 1'b0;
+  replaced     = u_sb.model.n_replaced - replaced;
+  behind       = u_sb.model.n_behind - behind;
+  moves        = u_sb.model.n_second_moves - moves;
+  back_to_back = u_sb.model.n_back_to_back - back_to_back;
+  check_transfers(replaced, "random ready");
+  if (order_chan.size() < 200 || replaced == 0 || behind == 0 || moves == 0 || back_to_back == 0) begin
+    fail($sformatf("random ready: %0d transfers, %0d back to back, %0d from the second register, %0d codes written behind the registers, %0d replaced while pending, each case wanted",
+                   order_chan.size(), back_to_back, moves, behind, replaced));
   end
-  if (transfers < 100) begin
-    fail($sformatf("random ready: only %0d codes transferred", transfers));
-  end
-  summary($sformatf("dac_ready_latency: code offered %0d to %0d cycles after pready_o of its command, burst of %0d codes with %0d transfers not two cycles apart, %0d codes under 50 %% ready with %0d replaced while pending, %0d transfers checked, %0d failed checks",
-                    latency.min()[0], latency.max()[0], NumChannels, gaps, transfers, replaced,
-                    port_transfers, errors - failed));
+
+  summary($sformatf("dac_ready_latency: code offered %0d to %0d cycles after pready_o of its command, burst of %0d codes with %0d transfers not back to back, %0d register pair rounds",
+                    latency.min()[0], latency.max()[0], NumChannels, gaps, 2));
+  summary($sformatf("dac_ready_latency: random ready, %0d transfers, %0d back to back, %0d from the second register, %0d codes written behind the registers, %0d replaced while pending, %0d failed checks",
+                    order_chan.size(), back_to_back, moves, behind, replaced, errors - failed));
   for (int c = 0; c < NumChannels; c++) begin
     send_command(c, CmdRelease);
   end
