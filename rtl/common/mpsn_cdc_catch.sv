@@ -63,15 +63,7 @@ module mpsn_cdc_catch #(
   `MPSN_ASSERT_KNOWN(a_clear_known, clear_i, clk_i, rst_ni)
   `MPSN_ASSERT(a_seen_after_caught, $rose(seen_o) |-> $past(caught_o, Stages), clk_i, rst_ni)
 
-  // Checked at every change rather than at clock edges, because the set
-  // input has no timing relation to clk_i
-`ifndef SYNTHESIS
-  always_comb begin : a_clear_blocked
-    if (!set_ni) begin
-      assert final (caught_q)
-      else $error("a_clear_blocked failed");
-    end
-  end
-`endif
+  // A low input holds the catcher set whatever the clear does
+  `MPSN_ASSERT(a_clear_blocked, !set_ni |-> caught_q, clk_i, rst_ni)
 
 endmodule
