@@ -105,7 +105,7 @@ block holds its reset values. ``pready_o`` is low, and samples on the port
 are ignored and not counted. A trip or interlock catcher whose input is high
 is cleared at every ``clk_i`` edge while the core domain is in reset, and a
 catcher whose input is low stays set, so a trip line or interlock that is
-low when reset ends latches its cause (section 6.5).
+low when reset ends latches its cause (section Trip and Interlock).
 
 During a reset of the reference domain the CLOCK latch is clear, the
 reference copy of ``CLK_LIMIT`` is 64 and the watch of ``clk_i`` counts from
@@ -140,11 +140,11 @@ below. A read that ends with an error returns zero.
    above ``NumLasers``.
 #. A write names a register with no writable field (RO below).
 #. A write has a strobe other than 0xF.
-#. A write to a protected register (section 5.2) with the key lock closed.
+#. A write to a protected register (section Key Lock) with the key lock closed.
 #. A write to a laser's limits or ``CONFIG`` while the laser is STARTING or
    ON, or of ``CONFIG`` with ``SCOPE`` 3.
 #. A ``COMMAND`` write with a code that is not in the command table, or with
-   a refused command (section 6.2).
+   a refused command (section Commands).
 
 Unused bits read as zero and writes to them are ignored. Limit bits at and
 above ``AdcW`` are ignored on writes and read as zero.
@@ -174,7 +174,7 @@ Offset  Name                  Type  Reset         Fields
 ======  ====================  ====  ============  =============================================================
 0x000   ``ID``                RO    0x4C53_0102   [31:16] block 0x4C53, [15:8] major release, [7:0] minor release
 0x004   ``PARAMS``            RO    build         [6:0] ``NumLasers``, [12:8] ``AdcW``
-0x008   ``LOCK``              RW    0             [0] lock open, written as described in section 5.2
+0x008   ``LOCK``              RW    0             [0] lock open, written as in section Key Lock
 0x00C   ``TRIP_COUNT``        RW    1             [7:0] consecutive samples for OVER_POWER and OVER_CURRENT
 0x010   ``LOW_COUNT``         RW    4             [7:0] consecutive samples for UNDER_POWER
 0x014   ``SAMPLE_TIMEOUT``    RW    450,000       [23:0] sample timeout period in ``clk_i`` cycles
@@ -236,11 +236,11 @@ Offset  Name               Type  Reset         Fields
 
 The state codes are 0 OFF, 1 STARTING, 2 FAULT and 3 ON. Bit 0 of the state
 is the laser's enable register. The cause bits in ``STATUS`` [24:16] follow
-the cause order of section 6.3, OVER_POWER in bit 16. The limits are
+the cause order of section Causes, OVER_POWER in bit 16. The limits are
 consistent when ``POWER_LOW`` is below ``POWER_WARN`` and ``POWER_WARN`` is not
 above ``POWER_TRIP``. The reset limits are not consistent, so no laser can be
 enabled before its limits are written. "Held" and "trip live" are defined in
-sections 6.4 and 6.5. The last samples are those of the latest sample of
+sections Spread by Scope and Trip and Interlock. The last samples are those of the latest sample of
 each kind without the error flag, in any state.
 
 Laser States and Commands
@@ -266,7 +266,7 @@ reference-domain CLOCK latch being clear.
 
 At every ``clk_i`` edge the next state of a laser is decided in this order.
 
-#. Every cause that latches at this edge (section 6.3) is added to the
+#. Every cause that latches at this edge (section Causes) is added to the
    laser's causes, and the laser enters or stays in FAULT. A CLEAR accepted
    at the same edge clears the older causes only, so the laser stays in FAULT
    with the new ones.
@@ -325,7 +325,7 @@ Bit   Cause           Latches at an edge where
 4     NO_SAMPLE       a sample timeout period ends with the laser armed, not seen, and STARTING or ON
 5     CONFIG          the laser's parity-failing flag is set
 6     TEST            a TEST command of the laser is accepted
-7     GROUP           the laser is STARTING or ON and held by a spread fault (section 6.4)
+7     GROUP           the laser is STARTING or ON and held by a spread fault (section Spread by Scope)
 8     GLOBAL          a global fault bit rises and the laser is not OFF, or is being enabled at this edge
 ====  ==============  =========================================================================================
 
@@ -521,7 +521,7 @@ Where requests meet on one laser or resource, the outcome is given below.
 ===================================================  ====================================================================
 Meeting                                              Outcome
 ===================================================  ====================================================================
-a cause and an accepted command of one laser at      the cause wins, the laser is in FAULT (section 6.1)
+a cause and an accepted command of one laser at      the cause wins, the laser is in FAULT (section States)
 one edge
 an accepted ENABLE and a rising global bit at one    the laser enters FAULT with cause GLOBAL
 edge
