@@ -24,12 +24,55 @@ LEFT_OUT = "dv/coverage/left_out.txt"
 FAIL_PATTERN = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:)")
 BUILD_THREADS = 2
 TYPES = ("line", "branch")
-COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
+
+# =============================================================================
+# Files
+# =============================================================================
+
+def read_rows(path, form):
+    """Rows of a file of lines split by ' | ', each with its row number last."""
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
+            if len(parts) != form.count("|") + 1 or not all(parts):
+                sys.exit(f"{path}:{number}: expected '{form}'")
+            rows.append((*parts, number))
+    return rows
+
+
+def sources(path, found=None):
+    """Source files of a file list, following nested lists."""
+    found = [] if found is None else found
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            word = line.split("//", 1)[0].strip()
+            if word.startswith("-f "):
+                sources(word[3:].strip(), found)
+            elif word.endswith((".sv", ".v")) and word not in found:
+                found.append(word)
+    return found
+
+
+def read_points(path):
+    """Yields (fields, count) of every point of a coverage data file."""
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", line)
+            if not match:
+                sys.exit(f"{path}:{number}: line not understood: {line[:80]}")
+            yield dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01")[1:]), \
+                int(match.group(2))
+
 
 # =============================================================================
 # Builds and runs
 # =============================================================================
-
 
 def run_logged(command, log_path, timeout):
     """Returns the exit code, or None after a time-out."""
@@ -39,11 +82,10 @@ def run_logged(command, log_path, timeout):
         try:
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                        start_new_session=True)
+            return process.wait(timeout=timeout)
         except OSError as error:
             log.write(f"{error}\n")
             return -1
-        try:
-            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
@@ -54,7 +96,11 @@ def folder_of(top, filelist, args):
     return os.path.join(args.out, "obj", top + "__" + os.path.basename(filelist).replace(".", "_"))
 
 
-def build(key, args, bind_files):
+def data_of(test, args):
+    return os.path.join(args.out, "data", test.name + ".dat")
+
+
+def build(key, args, binds):
     """Builds one testbench with the bind files whose module and packages it
     compiles. Returns (key, failure or None, seconds)."""
     top, filelist = key
@@ -63,20 +109,17 @@ def build(key, args, bind_files):
     if not os.path.isfile(filelist):
         return key, "file list missing", 0.0
     names = set()
-    for source in sources(filelist):
-        if os.path.isfile(source):
-            with open(source, encoding="utf-8", errors="replace") as handle:
-                names.update(re.findall(r"^\s*(?:module|package)\s+(\w+)", handle.read(),
-                                        re.MULTILINE))
+    for source in filter(os.path.isfile, sources(filelist)):
+        with open(source, encoding="utf-8", errors="replace") as handle:
+            names.update(re.findall(r"^\s*(?:module|package)\s+(\w+)", handle.read(), re.MULTILINE))
     with open(folder + ".f", "w", encoding="utf-8") as handle:
         handle.write(f"-f {filelist}\n")
-        handle.writelines(path + "\n" for path, needs in bind_files if needs <= names)
+        handle.writelines(path + "\n" for path, needs in binds if needs <= names)
 
     start = time.monotonic()
     log_path = folder + ".build.log"
-    code = run_logged(shlex.split(args.build.format(top=top, filelist=folder + ".f", obj=folder,
-                                                    threads=BUILD_THREADS)),
-                      log_path, args.build_timeout)
+    command = args.build.format(top=top, filelist=folder + ".f", obj=folder, threads=BUILD_THREADS)
+    code = run_logged(shlex.split(command), log_path, args.build_timeout)
     seconds = time.monotonic() - start
     if code is None:
         return key, f"build time-out after {args.build_timeout} s (log {log_path})", seconds
@@ -85,21 +128,16 @@ def build(key, args, bind_files):
     return key, None, seconds
 
 
-def data_of(test, args):
-    return os.path.join(args.out, "data", test.name + ".dat")
-
-
 def run(test, args):
     """Runs one test. Returns (test, failure or None, seconds)."""
     data = data_of(test, args)
     log_path = os.path.join(args.out, "logs", test.name + ".log")
     if os.path.exists(data):
         os.remove(data)
-    binary = os.path.join(folder_of(test.top, test.filelist, args), "sim")
+    command = args.run.format(binary=os.path.join(folder_of(test.top, test.filelist, args), "sim"),
+                              seed=test.seed, reset=2, data=data, plusargs=" ".join(test.plusargs))
     start = time.monotonic()
-    code = run_logged(shlex.split(args.run.format(binary=binary, seed=test.seed, reset=2, data=data,
-                                                  plusargs=" ".join(test.plusargs))),
-                      log_path, args.timeout)
+    code = run_logged(shlex.split(command), log_path, args.timeout)
     seconds = time.monotonic() - start
     if code is None:
         return test, f"time-out after {args.timeout} s", seconds
@@ -119,94 +157,64 @@ def run(test, args):
     return test, "; ".join(reasons) or None, seconds
 
 
-def sources(path, found=None):
-    """Source files of a file list, following nested lists."""
-    found = [] if found is None else found
-    with open(path, encoding="utf-8") as handle:
-        for line in handle:
-            word = line.split("//", 1)[0].strip()
-            if word.startswith("-f "):
-                sources(word[3:].strip(), found)
-            elif word.endswith((".sv", ".v")) and word not in found:
-                found.append(word)
-    return found
-
-
-def read_rows(path, form):
-    """Rows of a file of lines split by ' | ', each with its row number last."""
-    rows = []
-    with open(path, encoding="utf-8") as handle:
-        for number, line in enumerate(handle, 1):
-            if not line.strip() or line.lstrip().startswith("#"):
-                continue
-            parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
-            if len(parts) != form.count("|") + 1 or not all(parts):
-                sys.exit(f"{path}:{number}: expected '{form}'")
-            rows.append((*parts, number))
-    return rows
-
-
-def read_exclusions(path):
-    """Rows of (file pattern, line or 0, source text or *, reason, row number)."""
-    rows = []
-    for where, text, reason, number in read_rows(path, "file[:line] | source text | reason"):
-        where, colon, at = where.partition(":")
-        if colon and not at.isdigit():
-            sys.exit(f"{path}:{number}: line number '{at}' is not a number")
-        rows.append((where, int(at) if colon else 0, text, reason, number))
-    return rows
-
-
-def read_points(path):
-    """Yields (fields, count) of every point of a coverage data file."""
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.rstrip("\n")
-            if not line or line.startswith("#"):
-                continue
-            match = re.match(r"^C '(.*)' (\d+)$", line)
-            if not match:
-                sys.exit(f"{path}:{number}: line not understood: {line[:80]}")
-            yield dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01")[1:]), \
-                int(match.group(2))
-
-
 # =============================================================================
-# Cover points
+# Figures
 # =============================================================================
 
-def bind_files(args):
-    """Bind files with the modules and packages that each needs, and every
-    cover point as {label: file}."""
-    files = []
-    points = {}
-    for path in sorted(glob.glob(os.path.join(args.covers, "*.sv"))):
-        with open(path, encoding="utf-8") as handle:
-            text = handle.read()
-        targets = set(re.findall(r"^\s*bind\s+(\w+)", text, re.MULTILINE))
-        if not targets:
-            sys.exit(f"{path}: no bind statement")
-        files.append((path, targets | set(re.findall(r"\bimport\s+(\w+)::", text))))
-        for label in COVER_LABEL.findall(text):
-            if label in points:
-                sys.exit(f"{path}: cover point {label} is also in {points[label]}")
-            points[label] = path
-    if not points:
-        sys.exit(f"no cover points found in {args.covers}")
-    return files, points
+def fold(merged, exclusions, files):
+    """Folds the points of every instance onto their source line, hit where
+    any instance of any build hit it. Returns the table per file, the missed
+    points and the exclusions that matched nothing."""
+    hits = {}
+    for fields, count in read_points(merged):
+        path, kind = fields.get("f", ""), fields.get("t", "")
+        if not path.startswith("rtl/") or kind not in TYPES:
+            continue
+        if kind == "branch":
+            keys = [(path, int(fields.get("l", "0")), fields.get("n", ""), kind, fields.get("o", ""))]
+        else:
+            # A line point stands for a block, and its span (109-111,116) names the lines
+            lines = []
+            for part in filter(None, fields.get("S", "").split(",")):
+                span = re.fullmatch(r"(\d+)(?:-(\d+))?", part)
+                if not span:
+                    sys.exit(f"coverage span not understood: {fields.get('S')}")
+                lines.extend(range(int(span[1]), int(span[2] or span[1]) + 1))
+            keys = [(path, line, "", kind, "") for line in lines or [int(fields.get("l", "0"))]]
+        for key in keys:
+            hits[key] = max(hits.get(key, 0), count)
+
+    texts = {}
+    used = set()
+    table = {path: collections.Counter() for path in files}
+    missed = []
+    for (path, line, _, kind, _), count in sorted(hits.items()):
+        if path not in texts:
+            with open(path, encoding="utf-8", errors="replace") as handle:
+                texts[path] = handle.read().splitlines()
+        text = texts[path][line - 1] if 0 < line <= len(texts[path]) else ""
+        row = table.setdefault(path, collections.Counter())
+        rule = next((rule for rule in exclusions if fnmatch.fnmatch(path, rule[0])
+                     and rule[1] in (0, line) and (rule[2] == "*" or rule[2] in text)), None)
+        if rule:
+            used.add(rule[3])
+            row["excluded"] += 1
+            continue
+        row[kind] += 1
+        row[kind + " hit"] += bool(count)
+        if not count:
+            missed.append(f"{path}:{line}: {kind}: {text.strip()}")
+    return table, missed, [rule for rule in exclusions if rule[3] not in used]
 
 
-def summarize_covers(args, points, passed):
-    """Rows of the cover table, the failures, the counts of hit and waived
-    points and the counts of the RTL's own cover statements."""
-    failures = []
-    reasons = {}
-    for point, reason, number in read_rows(args.cover_waivers, "cover point | reason"):
-        if point not in points:
-            failures.append(f"{args.cover_waivers}:{number}: {point} is no cover point")
-        reasons[point] = reason
+def cover_points(args, points, waivers, passed):
+    """Rows of the cover table, the failures and the counts of hit and waived
+    points, and the counts of the RTL's own cover statements."""
+    reasons = {point: reason for point, reason, _ in waivers}
+    failures = [f"{args.cover_waivers}:{number}: {point} is no cover point"
+                for point, _, number in waivers if point not in points]
     total = collections.Counter()
-    rtl_points = collections.Counter()
+    in_rtl = collections.Counter()
     tests_of = collections.defaultdict(list)
     for test in passed:
         counts = collections.Counter()
@@ -214,10 +222,10 @@ def summarize_covers(args, points, passed):
             label, where = fields.get("o", ""), fields.get("f", "")
             if fields.get("t") != "user":
                 continue
-            if where in points.values() or where.startswith("dv/coverage/"):
+            if where.startswith(os.path.join(args.covers, "")):
                 counts[label if points.get(label) == where else f"{where}: {label}"] += count
             elif where.startswith("rtl/"):
-                rtl_points[f"{where}: {label}"] += count
+                in_rtl[f"{where}: {label}"] += count
         total.update(counts)
         for label in (label for label, count in counts.items() if count):
             tests_of[label].append(test.name)
@@ -242,79 +250,16 @@ def summarize_covers(args, points, passed):
             failures.append(f"cover point {label} ({points[label]}) not hit")
         tests = " ".join(tests_of[label][:4]) + (" ..." if len(tests_of[label]) > 4 else "")
         rows.append(f"{label:<36} {state:<13} {count:>9}  {tests or reasons.get(label, '')}")
-    extra = [f"{name}: {count}" for name, count in sorted(rtl_points.items())]
-    return rows, failures, (hit, waived, len(points)), extra
+    in_rtl = [f"{name}: {count}" for name, count in sorted(in_rtl.items())]
+    return rows, failures, hit, waived, in_rtl
 
 
-def summarize(merged, exclusions, files):
-    """Folds the points of every instance onto their source line, hit where
-    any instance of any build hit it. Returns the table per file, the missed
-    points and the exclusions that matched nothing."""
-    hits = {}
-    for fields, count in read_points(merged):
-        path, kind = fields.get("f", ""), fields.get("t", "")
-        if not path.startswith("rtl/") or kind not in TYPES:
-            continue
-        if kind == "branch":
-            keys = [(path, int(fields.get("l", "0")), fields.get("n", ""), kind, fields.get("o", ""))]
-        else:
-            # A line point stands for a block, and its span (109-111,116) names the lines
-            lines = []
-            for part in filter(None, fields.get("S", "").split(",")):
-                low, _, high = part.partition("-")
-                if not low.isdigit() or (high and not high.isdigit()):
-                    sys.exit(f"coverage span not understood: {fields.get('S')}")
-                lines.extend(range(int(low), int(high or low) + 1))
-            keys = [(path, line, "", kind, "") for line in lines or [int(fields.get("l", "0"))]]
-        for key in keys:
-            hits[key] = max(hits.get(key, 0), count)
-
-    texts = {}
-    used = collections.Counter()
-    table = {path: {"line": [0, 0], "branch": [0, 0], "excluded": 0} for path in files}
-    missed = []
-    for (path, line, _, kind, _), count in sorted(hits.items()):
-        if path not in texts:
-            with open(path, encoding="utf-8", errors="replace") as handle:
-                texts[path] = handle.read().splitlines()
-        text = texts[path][line - 1] if 0 < line <= len(texts[path]) else ""
-        row = table.setdefault(path, {"line": [0, 0], "branch": [0, 0], "excluded": 0})
-        rule = next((rule for rule in exclusions if fnmatch.fnmatch(path, rule[0])
-                     and rule[1] in (0, line) and (rule[2] == "*" or rule[2] in text)), None)
-        if rule:
-            used[rule[4]] += 1
-            row["excluded"] += 1
-            continue
-        row[kind][1] += 1
-        row[kind][0] += bool(count)
-        if not count:
-            missed.append(f"{path}:{line}: {kind}: {text.strip()}")
-    return table, missed, [rule for rule in exclusions if not used[rule[4]]]
+def percent(row, kind):
+    return 100.0 * row[kind + " hit"] / row[kind] if row[kind] else 100.0
 
 
-def percent(pair):
-    return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
-
-
-def format_table(table):
-    """Rows of the table per file and the totals."""
-    total = {kind: [sum(row[kind][i] for row in table.values()) for i in (0, 1)]
-             for kind in TYPES}
-    width = max(len(path) for path in table)
-    rule = f"{'-' * width}  {'-' * 18}  {'-' * 18}  {'-' * 4}"
-    rows = [f"{'Unit':<{width}}  {'Lines':>18}  {'Branches':>18}  {'Excl':>4}", rule]
-
-    def cells(pair):
-        return f"{pair[0]:>6} /{pair[1]:>6} {percent(pair):5.1f}%"
-
-    for path in sorted(table):
-        row = table[path]
-        if row["line"][1] + row["branch"][1] + row["excluded"]:
-            rows.append(f"{path:<{width}}  {cells(row['line'])}  {cells(row['branch'])}  "
-                        f"{row['excluded']:>4}")
-    rows += [rule, f"{'Total':<{width}}  {cells(total['line'])}  {cells(total['branch'])}  "
-             f"{sum(row['excluded'] for row in table.values()):>4}"]
-    return rows, total
+def cells(row, kind):
+    return f"{row[kind + ' hit']:>6} /{row[kind]:>6} {percent(row, kind):5.1f}%"
 
 
 # =============================================================================
@@ -351,9 +296,32 @@ def main():
         sys.exit(f"not CI tests of {args.list}: {' '.join(sorted(unknown))}")
     if not tests:
         sys.exit("coverage: no tests selected")
-    files, points = bind_files(args)
-    exclusions = read_exclusions(args.exclusions)
-    read_rows(args.cover_waivers, "cover point | reason")
+
+    # Bind files with the modules and packages that each needs, and their points
+    binds = []
+    points = {}
+    for path in sorted(glob.glob(os.path.join(args.covers, "*.sv"))):
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+        targets = set(re.findall(r"^\s*bind\s+(\w+)", text, re.MULTILINE))
+        if not targets:
+            sys.exit(f"{path}: no bind statement")
+        binds.append((path, targets | set(re.findall(r"\bimport\s+(\w+)::", text))))
+        for label in re.findall(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", text, re.MULTILINE):
+            if label in points:
+                sys.exit(f"{path}: cover point {label} is also in {points[label]}")
+            points[label] = path
+    if not points:
+        sys.exit(f"no cover points found in {args.covers}")
+
+    # Exclusions and waivers
+    exclusions = []
+    for where, text, _, number in read_rows(args.exclusions, "file[:line] | source text | reason"):
+        where, colon, at = where.partition(":")
+        if colon and not at.isdigit():
+            sys.exit(f"{args.exclusions}:{number}: line number '{at}' is not a number")
+        exclusions.append((where, int(at) if colon else 0, text, number))
+    waivers = read_rows(args.cover_waivers, "cover point | reason")
     for folder in ("obj", "data", "logs"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
@@ -369,7 +337,7 @@ def main():
             concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as run_pool:
         runs = []
         for done in concurrent.futures.as_completed(
-                [build_pool.submit(build, key, args, files) for key in keys]):
+                [build_pool.submit(build, key, args, binds) for key in keys]):
             key, reason, seconds = done.result()
             if reason:
                 failures.append(f"build {key[0]} ({key[1]}): {reason}")
@@ -414,7 +382,7 @@ def main():
         if not os.path.isfile(path):
             sys.exit(f"file list {path} is missing")
         rtl += [source for source in sources(path) if source.endswith(".sv") and source not in rtl]
-    table, missed, stale = summarize(merged, exclusions, rtl)
+    table, missed, stale = fold(merged, exclusions, rtl)
 
     # Every module of the shipped builds must be read by a build whose test
     # passed. One without points there holds instances only.
@@ -425,7 +393,7 @@ def main():
                 read.update(word for word in handle.read().split() if word.startswith("rtl/"))
     structural = []
     for path in rtl:
-        if table[path]["line"][1] + table[path]["branch"][1] + table[path]["excluded"]:
+        if sum(table[path].values()):
             continue
         with open(path, encoding="utf-8") as handle:
             if not re.search(r"^\s*module\b", handle.read(), re.MULTILINE):
@@ -434,29 +402,37 @@ def main():
             structural.append(path)
         else:
             failures.append(f"{path}: no test that passed builds it")
+    failures += [f"{args.exclusions}:{rule[3]}: exclusion matches no point" for rule in stale]
 
-    failures += [f"{args.exclusions}:{rule[4]}: exclusion matches no point" for rule in stale]
-    rows, total = format_table(table)
+    # Table per file and the verdicts
+    total = sum(table.values(), collections.Counter())
+    width = max(len(path) for path in table)
+    rule = f"{'-' * width}  {'-' * 18}  {'-' * 18}  {'-' * 4}"
+    rows = [f"{'Unit':<{width}}  {'Lines':>18}  {'Branches':>18}  {'Excl':>4}", rule]
+    for path, row in sorted(table.items()):
+        if sum(row.values()):
+            rows.append(f"{path:<{width}}  {cells(row, 'line')}  {cells(row, 'branch')}  "
+                        f"{row['excluded']:>4}")
+    rows += [rule, f"{'Total':<{width}}  {cells(total, 'line')}  {cells(total, 'branch')}  "
+             f"{total['excluded']:>4}"]
     verdicts = []
     for kind in TYPES:
-        figure = percent(total[kind])
+        figure = percent(total, kind)
         verdicts.append(f"MISS   {kind} coverage {figure:.1f}% is below the target of "
                         f"{args.target:.0f}%" if figure < args.target else
                         f"MET    {kind} coverage {figure:.1f}% meets the target of "
                         f"{args.target:.0f}%")
 
     # Cover points of the test plan, from the same passing tests
-    cover_rows, cover_failures, (hit, waived, count), rtl_covers = \
-        summarize_covers(args, points, passed)
+    cover_rows, cover_failures, hit, waived, in_rtl = cover_points(args, points, waivers, passed)
     failures += cover_failures
-    verdicts.append(f"{'MET ' if not cover_failures else 'MISS'}   cover points {hit} of {count} hit, "
-                    f"{waived} unhit and waived, {count - hit - waived} unhit and not waived")
+    verdicts.append(f"{'MET ' if not cover_failures else 'MISS'}   cover points {hit} of "
+                    f"{len(points)} hit, {waived} unhit and waived, "
+                    f"{len(points) - hit - waived} unhit and not waived")
     cover_report = [f"{'Cover point':<36} {'State':<13} {'Count':>9}  Tests, or the waiver",
                     *cover_rows]
-    with open(os.path.join(args.out, "covers.txt"), "w", encoding="utf-8") as handle:
-        handle.write("\n".join(cover_report) + "\n\nCover statements of the RTL, "
-                     "not part of the target:\n" + "\n".join(rtl_covers) + "\n")
 
+    # Report and lists
     report = ["Tests passed from a random start: " + " ".join(test.name for test in passed),
               "Tests failed from a random start: " +
               (" ".join(test.name for test in failed) or "none"),
@@ -469,13 +445,14 @@ def main():
               *cover_report, "", *verdicts]
     if failures:
         report += ["", "Failures:", *failures]
-    report_text = "\n".join(report) + "\n"
-    with open(os.path.join(args.out, "coverage.txt"), "w", encoding="utf-8") as handle:
-        handle.write(report_text)
-    with open(os.path.join(args.out, "missed.txt"), "w", encoding="utf-8") as handle:
-        handle.write("\n".join(missed) + "\n")
+    outputs = {"coverage.txt": report, "missed.txt": missed,
+               "covers.txt": [*cover_report, "", "Cover statements of the RTL, not part of the "
+                              "target:", "\n".join(in_rtl)]}
+    for name, lines in outputs.items():
+        with open(os.path.join(args.out, name), "w", encoding="utf-8") as handle:
+            handle.write("\n".join(lines) + "\n")
     print()
-    print(report_text, end="")
+    print("\n".join(report))
     print(f"coverage: {len(missed)} points missed, listed in "
           f"{os.path.join(args.out, 'missed.txt')}; {time.monotonic() - start:.0f} s")
     return 1 if failures or any(verdict.startswith("MISS") for verdict in verdicts) else 0

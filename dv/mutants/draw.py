@@ -12,10 +12,9 @@ import sys
 import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-HERE = ROOT / "dv/mutants"
-TABLE = HERE / "mutants.tsv"
-UNITS = HERE / "units.tsv"
-SEED = HERE / "seed.txt"
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+UNITS = ROOT / "dv/mutants/units.tsv"
+SEED = ROOT / "dv/mutants/seed.txt"
 
 COLUMNS = ("id", "unit", "class", "operator", "file", "line", "old", "new", "test", "waiver")
 LEFT = "# left\t"
@@ -26,13 +25,11 @@ OPERATORS = ("inverted-condition", "swapped-comparison", "off-by-one-constant",
 # Line filter
 # =============================================================================
 
-SKIP_START = re.compile(
-    r"^\s*(`|import\b|module\b|endmodule\b|package\b|endpackage\b|input\b|output\b|"
-    r"inout\b|logic\b|wire\b|reg\b|bit\b|byte\b|int\b|integer\b|typedef\b|localparam\b|"
-    r"parameter\b|genvar\b|function\b|endfunction\b|task\b|endtask\b|struct\b|enum\b|"
-    r"begin\b|end\b|endcase\b|endgenerate\b|generate\b|default\b|always|initial\b|final\b|"
-    r"for\b|unique\b|priority\b|case\b|casez\b|return\b|assert\b|assume\b|cover\b|"
-    r"property\b|endproperty\b|sequence\b|endsequence\b|\}|\)|\.)")
+SKIP_WORDS = """import module endmodule package endpackage input output inout logic wire reg
+    bit byte int integer typedef localparam parameter genvar function endfunction task endtask
+    struct enum begin end endcase endgenerate generate default initial final for unique priority
+    case casez return assert assume cover property endproperty sequence endsequence""".split()
+SKIP_START = re.compile(r"^\s*(`|always|[}).]|(" + "|".join(SKIP_WORDS) + r")\b)")
 TYPED_DECL = re.compile(r"^\s*\w+_[te]\s*(\[[^\]]*\]\s*)*\w+\s*(\[[^\]]*\]\s*)*[;,=]")
 CASE_ITEM = re.compile(r"^\s*[\w:'\s,]+:\s*(begin)?\s*$")
 ASSIGN = re.compile(
@@ -41,8 +38,11 @@ ASSIGN = re.compile(
 IF_LINE = re.compile(r"^\s*(end\s+)?(else\s+)?if\s*\(")
 CONSTANT = re.compile(r"^\s*(\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ]+|'[01xXzZ]|\d+|[A-Z]\w*)\s*;?\s*$")
 CONTINUATION = re.compile(r"^\s*(&&|\|\||&|\||\^|\+|-|\?|:|\()")
-MACRO_START = re.compile(r"^\s*`MPSN_")
 LITERAL = re.compile(r"(?<![\w'$])(?:(\d+)'([dDhHbB])([0-9a-fA-F_]+)|(\d+)(?![\w']))")
+
+# Operators that are skipped whole come ahead of the ones that count
+TOKEN = re.compile(r"<<<|>>>|===|!==|\|->|\|=>|->|=>|~&|~\||~\^|\^~|-:"
+                   r"|(==|!=|<=|>=|&&|\|\||<<|>>|[<>&|^+-])|.")
 
 # Last words of the signals that are enables, and of the wider set of control
 # signals
@@ -56,6 +56,7 @@ CONTROL_WORDS = ENABLE_WORDS | set("""state sync lock full empty stop sel select
 SWAP_COMPARE = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
 SWAP_OPERATOR = {"&&": "||", "||": "&&", "&": "|", "|": "&", "^": "|", "+": "-", "-": "+",
                  "<<": ">>", ">>": "<<"}
+TERMS = ("&&", "||", "&", "|", "^", "+", "-")
 
 
 def last_word(lhs):
@@ -63,18 +64,14 @@ def last_word(lhs):
     return re.sub(r"_(q|d|o|i|n|ni|no)$", "", name).split("_")[-1]
 
 
-def code_of(line):
-    return line.split("//", 1)[0].rstrip()
-
-
 def mask_of(text):
     """Blanks bit selects, strings and cast widths."""
     out = list(text)
     depth = 0
-    in_string = False
+    quoted = False
     for index, char in enumerate(text):
-        if in_string or char == '"':
-            in_string = in_string != (char == '"')
+        if quoted or char == '"':
+            quoted = quoted != (char == '"')
             out[index] = " "
         elif char in "[]":
             depth += 1 if char == "[" else -1
@@ -84,12 +81,11 @@ def mask_of(text):
     # Cast widths, such as "(Width + 1)'(value)"
     text = "".join(out)
     for match in re.finditer(r"\)'\(", text):
-        close = match.start()
         level = 0
-        for index in range(close, -1, -1):
+        for index in range(match.start(), -1, -1):
             level += {")": 1, "(": -1}.get(text[index], 0)
             if level == 0:
-                out[index:close + 1] = " " * (close + 1 - index)
+                out[index:match.start() + 1] = " " * (match.start() + 1 - index)
                 break
     return "".join(out)
 
@@ -102,88 +98,61 @@ def depth_at(masked, start, index):
 # Operators
 # =============================================================================
 
-def expression_span(code, lhs):
-    """Returns (start, end, kind) of the expression that the operators change."""
-    match = IF_LINE.match(code)
-    if match:
-        depth = 0
-        for close in range(match.end() - 1, len(code)):
-            depth += {"(": 1, ")": -1}.get(code[close], 0)
-            if depth == 0:
-                return match.end(), close, "if"
-        return None
-    match = ASSIGN.match(code)
-    if not match and not (lhs and CONTINUATION.match(code)):
-        return None
-    end = code.rfind(";")
-    return (match.end() if match else 0), (len(code) if end < 0 else end), \
-        ("assign" if match else "continuation")
-
-
-def tokens_in(masked, start, end):
-    """Yields (index, token) of the binary and comparison operators."""
-    index = start
-    while index < end:
-        two = masked[index:index + 2]
-        before = masked[start:index].rstrip()
-        binary = bool(before) and (before[-1].isalnum() or before[-1] in "_)]}'")
-        if masked[index:index + 3] in ("<<<", ">>>", "===", "!==", "|->", "|=>"):
-            index += 3
-        elif two in ("->", "=>", "~&", "~|", "~^", "^~"):
-            index += 2
-        elif two in ("==", "!=", "<=", ">=", "&&", "||", "<<", ">>"):
-            if binary:
-                yield index, two
-            index += 2
-        elif two == "-:" and binary:
-            index += 2
-        else:
-            if masked[index] in "<>&|^+-" and binary:
-                yield index, masked[index]
-            index += 1
-
-
-def replace_at(code, index, token, table):
-    return code[:index] + table[token] + code[index + len(token):]
-
-
 def mutations(line, lhs):
     """Returns {operator: new line} for every operator that applies."""
-    code = code_of(line)
-    span = expression_span(code, lhs)
-    if span is None:
+    code = line.split("//", 1)[0].rstrip()
+    condition = IF_LINE.match(code)
+    assign = ASSIGN.match(code)
+
+    # The expression that the operators change
+    if condition:
+        kind = "if"
+        start = condition.end()
+        depth = 0
+        for end in range(start - 1, len(code)):
+            depth += {"(": 1, ")": -1}.get(code[end], 0)
+            if depth == 0:
+                break
+        else:
+            return {}
+    elif assign or (lhs and CONTINUATION.match(code)):
+        kind = "assign" if assign else "continuation"
+        start = assign.end() if assign else 0
+        end = code.rfind(";") if ";" in code else len(code)
+    else:
         return {}
-    start, end, kind = span
+
     masked = mask_of(code)
     body = code[start:end]
     pad = body[:len(body) - len(body.lstrip())]
-    tokens = list(tokens_in(masked, start, end))
-    top_question = [i for i in range(start, end)
-                    if masked[i] == "?" and depth_at(masked, start, i) == 0]
-    found = dict.fromkeys(OPERATORS)
+    tokens = []
+    for token in TOKEN.finditer(masked, start, end):
+        before = masked[start:token.start()].rstrip()
+        if token.group(1) and before and (before[-1].isalnum() or before[-1] in "_)]}'"):
+            tokens.append((token.start(), token.group(1)))
+    question = [i for i in range(start, end)
+                if masked[i] == "?" and depth_at(masked, start, i) == 0]
+    found = {}
 
     if kind == "if" and body.strip():
         found["inverted-condition"] = code[:start] + f"!({body.strip()})" + code[end:]
-    elif kind == "assign" and body.strip() and top_question:
-        condition = code[start:top_question[0]].strip()
-        found["inverted-condition"] = code[:start] + pad + f"!({condition}) " + \
-            code[top_question[0]:]
+    elif kind == "assign" and body.strip() and question:
+        found["inverted-condition"] = code[:start] + pad + \
+            f"!({code[start:question[0]].strip()}) " + code[question[0]:]
 
-    compare = [(i, t) for i, t in tokens if t in SWAP_COMPARE]
-    if compare:
-        found["swapped-comparison"] = replace_at(code, *compare[0], SWAP_COMPARE)
-
+    # A sized constant that would overflow its width goes down by one instead
     literal = LITERAL.search(masked, start, end)
     if literal and literal.group(4) is not None:
-        found["off-by-one-constant"] = code[:literal.start()] + \
-            str(int(literal.group(4)) + 1) + code[literal.end():]
+        constant = str(int(literal.group(4)) + 1)
     elif literal:
-        width, base = int(literal.group(1)), {"d": 10, "h": 16, "b": 2}[literal.group(2).lower()]
-        value = int(literal.group(3).replace("_", ""), base)
+        width = int(literal.group(1))
+        radix = literal.group(2).lower()
+        value = int(literal.group(3).replace("_", ""), {"d": 10, "h": 16, "b": 2}[radix])
         value = value + 1 if value + 1 < 2 ** width else value - 1
-        digits = {10: str(value), 16: format(value, "x"), 2: format(value, "b")}[base]
-        found["off-by-one-constant"] = code[:literal.start()] + \
-            f"{width}'{literal.group(2)}{digits}" + code[literal.end():]
+        digits = format(value, {"d": "d", "h": "x", "b": "b"}[radix])
+        constant = f"{width}'{literal.group(2)}{digits}"
+    if literal:
+        found["off-by-one-constant"] = code[:literal.start()] + constant + code[literal.end():]
 
     if kind == "if":
         found["stuck-enable"] = code[:start] + "1'b0" + code[end:]
@@ -191,9 +160,8 @@ def mutations(line, lhs):
         found["stuck-enable"] = code[:start] + pad + "1'b0" + code[end:]
 
     # The last top-level term goes, or the one before a trailing operator
-    cuts = [(i, t) for i, t in tokens if t in ("&&", "||", "&", "|", "^", "+", "-")
-            and depth_at(masked, start, i) == 0]
-    if cuts and not top_question:
+    cuts = [(i, t) for i, t in tokens if t in TERMS and depth_at(masked, start, i) == 0]
+    if cuts and not question:
         index, token = cuts[-1]
         if masked[index + len(token):end].strip():
             if masked[start:index].strip():
@@ -201,13 +169,16 @@ def mutations(line, lhs):
         elif len(cuts) > 1:
             found["dropped-term"] = code[:cuts[-2][0]].rstrip() + " " + code[index:]
 
-    swap = [(i, t) for i, t in tokens if t in SWAP_OPERATOR]
-    if swap:
-        found["swapped-operator"] = replace_at(code, *swap[0], SWAP_OPERATOR)
+    # The first comparison, or the first operator, swaps
+    for name, table in (("swapped-comparison", SWAP_COMPARE), ("swapped-operator", SWAP_OPERATOR)):
+        swaps = [(i, t) for i, t in tokens if t in table]
+        if swaps:
+            index, token = swaps[0]
+            found[name] = code[:index] + table[token] + code[index + len(token):]
 
     comment = line[len(code):]
-    return {name: new + comment for name, new in found.items()
-            if new is not None and new.strip() != code.strip()}
+    return {name: found[name] + comment for name in OPERATORS
+            if name in found and found[name].strip() != code.strip()}
 
 
 def scan(path):
@@ -215,11 +186,11 @@ def scan(path):
     in_type = in_macro = 0
     lhs = ""
     for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
-        code = code_of(line)
+        code = line.split("//", 1)[0].rstrip()
         if in_type > 0 or re.match(r"^\s*(typedef\b|enum\b|struct\b)", code):
             in_type = max(in_type + code.count("{") - code.count("}"), 0)
             continue
-        if in_macro > 0 or MACRO_START.match(code):
+        if in_macro > 0 or re.match(r"^\s*`MPSN_", code):
             in_macro = max(in_macro + code.count("(") - code.count(")"), 0)
             continue
         if not code.strip():
@@ -236,7 +207,7 @@ def scan(path):
         if options:
             control = lhs == "if" or last_word(lhs) in CONTROL_WORDS or "?" in code
             yield number, line, "control" if control else "data", options
-        if code.rstrip().endswith(";"):
+        if code.endswith(";"):
             lhs = ""
 
 
@@ -259,38 +230,35 @@ def shuf(items, count, label):
 # =============================================================================
 
 def read_units():
-    units = []
+    units = {}
     for number, line in enumerate(UNITS.read_text(encoding="utf-8").splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = [field for field in line.split("\t") if field]
         if len(fields) != 4:
             sys.exit(f"{UNITS}:{number}: expected unit, reserve, tests and files")
-        files = set()
-        for pattern in fields[3].split():
-            files.update(path for path in ROOT.glob(pattern) if path.is_file())
-        units.append({"name": fields[0], "reserve": int(fields[1]), "tests": fields[2].strip(),
-                      "files": sorted(files)})
+        files = {path for pattern in fields[3].split() for path in ROOT.glob(pattern)
+                 if path.is_file()}
+        units[fields[0]] = {"name": fields[0], "reserve": int(fields[1]),
+                            "tests": fields[2].strip(), "files": sorted(files)}
     return units
 
 
 def read_table():
-    """Returns the rows and the rows that left, each as a dictionary."""
     rows = []
     left = []
     for line in TABLE.read_text(encoding="utf-8").splitlines():
+        fields = line.split("\t")
         if line.startswith(LEFT):
-            fields = line[len(LEFT):].split("\t")
-            left.append(dict(zip(COLUMNS, fields[2:]), reason=fields[0], replaced=fields[1]))
+            left.append(dict(zip(COLUMNS, fields[3:]), reason=fields[1], replaced=fields[2]))
         elif line.strip() and not line.startswith("#"):
-            if len(line.split("\t")) != len(COLUMNS):
+            if len(fields) != len(COLUMNS):
                 sys.exit(f"{TABLE}: row not understood: {line[:60]}")
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+            rows.append(dict(zip(COLUMNS, fields)))
     return rows, left
 
 
 def leave(requests):
-    """Moves rows to the closing list of rows that left the table."""
     reasons = {}
     for request in requests:
         ident, _, reason = request.partition("=")
@@ -307,15 +275,12 @@ def leave(requests):
             kept.append(line)
     if reasons:
         sys.exit(f"not in the table: {' '.join(sorted(reasons))}")
-    if not any(line.startswith("# Rows that left") for line in kept):
-        kept += ["#", "# Rows that left the table, with the reason and the row that replaces",
-                 "# them (- until a draw has replaced them)"]
     TABLE.write_text("\n".join(kept + gone) + "\n", encoding="utf-8")
 
 
 def pools_of(unit, rows, left):
-    """Candidate lines of a unit by class, without the lines of the table and
-    the lines whose text a row that left holds."""
+    """Candidate lines of a unit by class, less the lines of the table and the
+    lines whose text a row that left holds."""
     taken = {(row["file"], row["line"]) for row in rows}
     texts = {(row["file"], row["old"]) for row in rows + left}
     pools = {"control": {}, "data": {}}
@@ -331,8 +296,8 @@ def make_row(ident, unit, kind, line_of):
     relative, number, line, options = line_of
     operator = shuf([op for op in OPERATORS if op in options], 1, f"{ident}/operator")[0]
     print(f"  {ident} {kind:7} {operator:20} {relative}:{number}")
-    return [ident, unit["name"], kind, operator, relative, number, line.strip(),
-            options[operator].strip(), unit["tests"], "-"]
+    return dict(zip(COLUMNS, (ident, unit["name"], kind, operator, relative, number,
+                              line.strip(), options[operator].strip(), unit["tests"], "-")))
 
 
 def main():
@@ -349,19 +314,16 @@ def main():
             sys.exit(f"{path} is missing")
     if args.leave and not args.dry_run:
         leave(args.leave)
-    units = {unit["name"]: unit for unit in read_units()}
+    units = read_units()
     rows, left = read_table()
-    drawn_units = {row["unit"] for row in rows + left}
-    landing = []
+    drawn = {row["unit"] for row in rows + left}
+    landing = [unit for name, unit in units.items() if name not in drawn
+               and unit["reserve"] and unit["files"] and name in args.land]
     for name, unit in units.items():
-        if name in drawn_units:
-            continue
-        if unit["reserve"] and unit["files"] and name in args.land:
-            landing.append(unit)
-        else:
+        if name not in drawn and unit not in landing:
             print(f"{name}: not landed, {unit['reserve']} rows kept in reserve")
     next_id = 1 + max((int(row["id"][1:]) for row in rows + left), default=0)
-    out_rows = []
+    added = []
     replaced = {}
 
     # Replacements of rows that left, in the same unit and class
@@ -369,14 +331,14 @@ def main():
         if row["replaced"] != "-":
             continue
         unit = units[row["unit"]]
-        pool = pools_of(unit, rows + [dict(zip(COLUMNS, r)) for r in out_rows], left)[row["class"]]
+        pool = pools_of(unit, rows + added, left)[row["class"]]
         keys = shuf(list(pool), 1, f"{unit['name']}/{row['class']}/{row['id']}")
         if not keys:
             print(f"{row['id']}: no {row['class']} line of {unit['name']} left to draw")
             continue
         ident = f"M{next_id:02d}"
         print(f"{unit['name']}: {ident} replaces {row['id']} ({row['reason']})")
-        out_rows.append(make_row(ident, unit, row["class"], pool[keys[0]]))
+        added.append(make_row(ident, unit, row["class"], pool[keys[0]]))
         replaced[row["id"]] = ident
         next_id += 1
 
@@ -397,28 +359,28 @@ def main():
         print(f"{name}: {count} rows ({control} control of {len(pools['control'])}, "
               f"{data} data of {len(pools['data'])})")
         for kind, key in keys:
-            out_rows.append(make_row(f"M{next_id:02d}", unit, kind, pools[kind][key]))
+            added.append(make_row(f"M{next_id:02d}", unit, kind, pools[kind][key]))
             next_id += 1
 
-    if not out_rows:
+    if not added:
         print("nothing to draw")
         return 0
     if args.dry_run:
-        for row in out_rows:
-            print("\t".join(row))
+        for row in added:
+            print("\t".join(row.values()))
         return 0
 
     # New rows go after the last row, ahead of the rows that left
     lines = TABLE.read_text(encoding="utf-8").splitlines()
     last = max((index for index, line in enumerate(lines)
                 if line.strip() and not line.startswith("#")), default=len(lines) - 1)
-    lines[last + 1:last + 1] = ["\t".join(row) for row in out_rows]
+    lines[last + 1:last + 1] = ["\t".join(row.values()) for row in added]
     for index, line in enumerate(lines):
         fields = line.split("\t")
         if line.startswith(LEFT) and fields[3] in replaced:
             lines[index] = "\t".join(fields[:2] + [replaced[fields[3]]] + fields[3:])
     TABLE.write_text("\n".join(lines) + "\n", encoding="utf-8")
-    print(f"{len(out_rows)} rows added to {TABLE.relative_to(ROOT)}")
+    print(f"{len(added)} rows added to {TABLE.relative_to(ROOT)}")
     return 0
 
 
