@@ -178,7 +178,7 @@ clean:
 PNR_DIR    = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/config.mk)
 PNR_UNITS := mpsn_node mpsn_ring_ctrl mpsn_seq mpsn_csr mpsn_error_log mpsn_tap mpsn_apb_slave \
-             mpsn_host_router mpsn_timebase mpsn_wlock
+             mpsn_host_router mpsn_timebase mpsn_wlock mpsn_lsafe
 
 PNR_LIST_mpsn_node   := rtl/mpsn_node.f
 PNR_SDC_mpsn_node    := syn/mpsn_node.sdc
@@ -190,6 +190,12 @@ PNR_CLOCKS_mpsn_tap  := clk_i tck_i
 # The wavelength-lock controller is laid out whole, with its context macros
 PNR_LIST_mpsn_wlock  := rtl/mpsn_wlock.f
 PNR_SDC_mpsn_wlock   := syn/mpsn_wlock.sdc
+
+# The safety monitor is laid out whole, with its core and reference clocks
+PNR_LIST_mpsn_lsafe   := rtl/mpsn_lsafe.f
+PNR_SDC_mpsn_lsafe    := syn/mpsn_lsafe.sdc
+PNR_RESETS_mpsn_lsafe := rst_ni
+PNR_CLOCKS_mpsn_lsafe := clk_i ref_clk_i
 
 # Controller units take the controller's file list, the unit SDC and one clock
 pnr_list    = $(or $(PNR_LIST_$(1)),rtl/mpsn_ctrl.f)
@@ -209,7 +215,7 @@ PNR_UNIT_TARGETS   := $(addprefix pnr-unit-,$(PNR_UNITS))
 
 # Every unit, the equivalence of each routed netlist and the netlist tests.
 # Run with -k to see every result when one fails.
-pnr: $(PNR_UNIT_TARGETS) pnr-gl-mpsn_node pnr-gl-routed-mpsn_node gl-wlock
+pnr: $(PNR_UNIT_TARGETS) pnr-gl-mpsn_node pnr-gl-routed-mpsn_node gl-wlock gl-lsafe
 	@for unit in $(PNR_UNITS); do \
 	  echo "== $$unit"; \
 	  cat $(call pnr_reports,$$unit)/signoff.rpt; \
@@ -315,3 +321,27 @@ gl-wlock: synth-mpsn_wlock
 	fi
 	@grep '^NOTE    \(control\|data\) outputs' $(GL_WLOCK_LOG)
 	@echo "gl-wlock: wavelength-lock netlist test $(GL_WLOCK_TEST) passed"
+
+# =============================================================================
+# Safety monitor netlist test
+# =============================================================================
+
+# A directed test (dv/lsafe/gl) on the synthesized safety monitor, from
+# unknown state. It is not part of CI.
+GL_LSAFE_DIR   = $(abspath $(BUILD_DIR))/gl/mpsn_lsafe
+GL_LSAFE_LOG   = $(GL_LSAFE_DIR)/directed.log
+GL_LSAFE_KNOWN = ^NOTE    control outputs checked on [1-9][0-9]* cycles after reset, unknown on 0$$
+.PHONY: gl-lsafe
+
+gl-lsafe: synth-mpsn_lsafe
+	mkdir -p $(GL_LSAFE_DIR)
+	$(GL_SIM) $(call gl_sim_opts,dv/lsafe/gl/files.f,$(BUILD_DIR)/synth/mpsn_lsafe/mpsn_lsafe.v,mpsn_lsafe_gl_tb,1) \
+	  > $(GL_LSAFE_LOG) 2>&1 || { tail -20 $(GL_LSAFE_LOG); exit 1; }
+	@if grep -Eq '$(GL_FAIL)' $(GL_LSAFE_LOG) || ! grep -q '^TEST PASSED' $(GL_LSAFE_LOG) || \
+	    ! grep -q '$(GL_LSAFE_KNOWN)' $(GL_LSAFE_LOG); then \
+	  tail -20 $(GL_LSAFE_LOG); \
+	  echo "gl-lsafe: safety monitor netlist test failed"; \
+	  exit 1; \
+	fi
+	@grep '^NOTE    control outputs' $(GL_LSAFE_LOG)
+	@echo "gl-lsafe: safety monitor netlist test passed"

@@ -6,7 +6,7 @@
 # its netlist, are given on the command line. The units share one SDC.
 DESIGN_NAME     ?= mpsn_node
 SYN_DIR         := $(dir $(DESIGN_CONFIG))
-OWN_SDC_DESIGNS := mpsn_ctrl mpsn_node mpsn_wlock
+OWN_SDC_DESIGNS := mpsn_ctrl mpsn_node mpsn_wlock mpsn_lsafe
 
 export PLATFORM        = asap7
 export DESIGN_NAME
@@ -29,8 +29,8 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The sequencer list and completion queue and the completion buffer of the
 # APB slave sit in the controller, and the channel contexts in the
 # wavelength-lock controller. The macro models carry one corner, which
-# serves both.
-ifneq ($(DESIGN_NAME),mpsn_node)
+# serves both. The node and the safety monitor hold no macros.
+ifeq ($(filter mpsn_node mpsn_lsafe,$(DESIGN_NAME)),)
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
                           $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
                           $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef

@@ -147,6 +147,85 @@ if {[llength $clocks] > 1} {
 }
 
 # =============================================================================
+# Port-to-port limits
+# =============================================================================
+
+# The safety monitor's trip lines and interlock must turn every laser off
+# within 1.0 ns at the slow corner, port to port, with no clock edge. The
+# limit is the specification's, kept here apart from the SDC so that a
+# relaxed constraint cannot pass. Each source must reach every output bit
+# it drives as a path under a delay limit, or the timer has lost the set
+# pin arcs and the check fails.
+set port_limits {
+  mpsn_lsafe {
+    {trip      trip_ni*        laser_en_o* 1000.0 one}
+    {interlock interlock_ok_i  laser_en_o* 1000.0 all}
+  }
+}
+
+if {[dict exists $port_limits $::env(DESIGN_NAME)]} {
+  set slow_corner [lindex $::env(CORNERS) 0]
+  set limit_paths [open $::env(REPORTS_DIR)/signoff_limits.rpt w]
+  puts $limit_paths [format "%-10s %-6s %9s %9s  %s" name corner delay_ps limit_ps "start -> end"]
+  foreach entry [dict get $port_limits $::env(DESIGN_NAME)] {
+    lassign $entry name sources sinks limit fanout
+    set from [get_ports -quiet $sources]
+    set to [get_ports -quiet $sinks]
+    set key "${name}_ps_$slow_corner"
+    if {[llength $from] == 0 || [llength $to] == 0} {
+      lappend failures "$name ports missing"
+      record $key missing
+      continue
+    }
+
+    # A trip line drives its own laser, the interlock every laser
+    # Each pair is timed against both clocks, so its worst path is kept
+    set expected [expr {$fanout eq "one" ? [llength $from] : [llength $to]}]
+    set pairs [dict create]
+    set unlimited 0
+    foreach path_end [find_timing_paths -from $from -to $to -path_delay max -corner $slow_corner \
+                        -group_path_count 100000 -endpoint_path_count 100 -unique_paths_to_endpoint \
+                        -sort_by_slack] {
+      set points [$path_end points]
+      set delay [expr {([[lindex $points end] arrival] - [[lindex $points 0] arrival]) * 1e12}]
+      set pair "[get_full_name [$path_end startpoint]] -> [get_full_name [$path_end endpoint]]"
+      if {![dict exists $pairs $pair] || $delay > [dict get $pairs $pair]} {
+        dict set pairs $pair $delay
+      }
+      if {![$path_end is_path_delay]} {
+        incr unlimited
+      }
+    }
+
+    set worst ""
+    dict for {pair delay} $pairs {
+      if {$worst eq "" || $delay > $worst} {
+        set worst $delay
+      }
+      puts $limit_paths [format "%-10s %-6s %9.1f %9.1f  %s" $name $slow_corner $delay $limit $pair]
+    }
+    set ends [dict size $pairs]
+    record "${name}_paths" "$ends of $expected"
+    if {$ends == 0} {
+      lappend failures "no $name paths"
+      record $key missing
+      continue
+    }
+    record $key [format "%.1f" $worst]
+    if {$ends < $expected} {
+      lappend failures "$name paths missing"
+    }
+    if {$unlimited > 0} {
+      lappend failures "$name paths without a delay limit"
+    }
+    if {$worst > $limit} {
+      lappend failures "$name over $limit ps"
+    }
+  }
+  close $limit_paths
+}
+
+# =============================================================================
 # Routing
 # =============================================================================
 
