@@ -697,12 +697,14 @@ endtask
 
 // Corners reached, each required at least once when asked
 function automatic void corner_report(bit required);
-  string text;
+  string   text;
+  corner_e corner;
   text = "";
   for (int i = 0; i < NumCorners; i++) begin
-    text = {text, $sformatf(" %s %0d", corner_e'(i).name(), corner_hits[i])};
+    corner = corner_e'(i);
+    text   = {text, $sformatf(" %s %0d", corner.name(), corner_hits[i])};
     if (required && corner_hits[i] == 0) begin
-      fail($sformatf("servo corner %s never reached", corner_e'(i).name()));
+      fail($sformatf("servo corner %s never reached", corner.name()));
     end
   end
   $display("INFO    servo corners:%s", text);
