@@ -79,7 +79,7 @@ Port                       Dir  Type                Timing and meaning
 ``pwrite_i``               in   1                   APB4 write
 ``pwdata_i``               in   ``word_t``          APB4 write data
 ``pstrb_i``                in   4                   APB4 write strobes
-``prdata_o``               out  ``word_t``          read data, registered
+``prdata_o``               out  ``word_t``          read data, from registers
 ``pready_o``               out  1                   ready
 ``pslverr_o``              out  1                   slave error
 ``trip_count_o``           out  ``run_t``           ``TRIP_COUNT`` as written, registered
@@ -133,6 +133,31 @@ Port                       Dir  Type                Timing and meaning
 ``drop_sample_i``          in   1                   sample of a laser at or above ``NumLasers``, pulse at edge 1
 ``irq_o``                  out  1                   interrupt, registered
 =========================  ===  ==================  =========================================================
+
+A read is split across the edge that ends the setup phase. In the setup
+cycle the address selects two words side by side, and both are captured at
+that edge with the window register number and a window flag. The global word
+is decoded from the word address alone. The laser row is picked by an AND-OR
+over the decoded laser bits of ``paddr_i``, and its limit is taken from
+``host_limits_i`` by ``paddr_i[3:2]``. In the access phase ``prdata_o`` is the
+field of the captured row that the captured register number selects while
+the window flag is set, and the captured global word otherwise. No path from
+``paddr_i`` runs on to ``prdata_o``, and every select of the output mux is a
+register. The capture registers are listed below.
+
+=============  ==========================================================================
+Register       Content
+=============  ==========================================================================
+``global_q``   global register word, zero for a write, a misaligned or unmapped address
+               and every laser window
+``row_q``      state, causes, scope, group, flags and last samples of the addressed
+               laser, and the limit that ``paddr_i[3:2]`` picks
+``win_reg_q``  window register number (``paddr_i[4:2]``)
+``window_q``   aligned read of a window of a laser below ``NumLasers``
+=============  ==========================================================================
+
+An error read therefore returns zero from ``global_q``, and a read of
+``COMMAND`` returns zero from the output mux.
 
 Limit Store
 -----------
@@ -361,8 +386,12 @@ The other exceptions are listed below.
 ==================================================  =============================================================
 Exception                                           Reason
 ==================================================  =============================================================
-asynchronous clock groups of ``clk`` and            the domains meet only in the crossings of section 3
-``ref_clk``
+``set_max_delay`` 2222 ps from ``clk`` to           the domains meet only in the crossings of section 3, where
+``ref_clk`` and back, without clock latency         each word, flag and toggle must settle within one core cycle,
+                                                    before the second synchronizer stage samples it. Clock
+                                                    groups would cut these limits and are not used
+no hold check from ``clk`` to ``ref_clk`` and       each word is held until its toggle has been acknowledged
+back
 false path from ``trip_ni`` and ``interlock_ok_i``  the synchronizer is the first clocked receiver behind the
 to the catchers' first synchronizer stage           set pin
 no hold or removal check from ``trip_ni`` and       the release of a set races ``clk_i``, and a late resolution
@@ -398,18 +427,41 @@ Implementation
 ==============
 
 The block is synthesized at the ASAP7 slow corner with ``make
-synth-mpsn_lsafe``, at the default parameters. The results of that target
-are listed below.
+synth-mpsn_lsafe``, at the default parameters. Three runs of that target on
+the same RTL gave identical reports, whose figures are listed below.
 
 =====================================  ===================================================
 Item                                   Result
 =====================================  ===================================================
-cell area                              2,367 µm², 3,169 flops
-worst setup slack at 2222 ps           19 ps, ``paddr_i`` to the register block's read
-                                       data register
+cell area                              2,379 µm², 14,920 cells, 3,246 flops
+worst setup slack at 2222 ps           174 ps, ``pwdata_i`` to the laser control's
+                                       ``armed_q``
+read path, ``paddr_i`` to ``row_q``    186 ps
 trip line and interlock to pins        within the 1000 ps limit, which is part of the
                                        worst slack above
 =====================================  ===================================================
+
+The layout is built and signed off at both ASAP7 corners (WC and BC) with
+``make pnr-unit-mpsn_lsafe``, which also proves the routed netlist equal to
+the RTL. Its figures are listed below.
+
+=====================================  ===================================================
+Item                                   Result
+=====================================  ===================================================
+cells, area                            16,491 cells, 2,513 µm²
+setup slack, WC and BC                 157 ps and 311 ps, the WC path from the laser
+                                       control's ``scope_q`` to ``pslverr_o``
+hold slack, WC and BC                  57 ps and 26 ps
+read path, ``paddr_i`` to ``row_q``    472 ps of setup slack at WC
+crossing slack, WC and BC              725 ps and 864 ps, 74 ends under the limit
+trip line to pin, WC                   212 ps at most, 16 of 16 paths
+interlock to pins, WC                  275 ps at most, 16 of 16 paths
+unrouted nets, DRC violations          0 and 0
+equivalence, routed netlist to RTL     equivalent
+=====================================  ===================================================
+
+The synthesized netlist passes the directed netlist test of ``make
+gl-lsafe``, with the control outputs checked on 972 cycles after reset.
 
 Every output gate is one AND cell (``AND4x2`` for a laser, ``AND2x2`` for
 ``fault_o``), and every catcher is a flop with asynchronous set and reset

@@ -24,12 +24,12 @@ needs no clock edge.
 
 The block has two clock domains, given in the table below.
 
-==========  ===============  ==============  =================================================
-Domain      Clock            Frequency       Contents
-==========  ===============  ==============  =================================================
-core        ``clk_i``        450 MHz         registers, checker, laser control, catcher views
-reference   ``ref_clk_i``    25 to 112.5 MHz watch of ``clk_i``, CLOCK latch, ``CLK_LIMIT`` copy
-==========  ===============  ==============  =================================================
+==========  ===============  ===============  =================================================
+Domain      Clock            Frequency        Contents
+==========  ===============  ===============  =================================================
+core        ``clk_i``        450 MHz          registers, checker, laser control, catcher views
+reference   ``ref_clk_i``    25 to 112.5 MHz  watch of ``clk_i``, CLOCK latch, ``CLK_LIMIT`` copy
+==========  ===============  ===============  =================================================
 
 Ports and Parameters
 ====================
@@ -70,7 +70,7 @@ Port                    Dir  Width        Function
 ``pwdata_i``            in   32           APB4 write data
 ``pstrb_i``             in   4            APB4 write strobes
 ``pprot_i``             in   3            APB4 protection, ignored
-``prdata_o``            out  32           APB4 read data, registered
+``prdata_o``            out  32           APB4 read data, from registers
 ``pready_o``            out  1            APB4 ready
 ``pslverr_o``           out  1            APB4 slave error
 ``sample_valid_i``      in   1            sample valid, synchronous, always accepted
@@ -129,9 +129,10 @@ states: ``pready_o`` is high in every access-phase cycle while the core domain
 is out of reset. An access whose setup phase falls in reset, so that its
 first access-phase cycle is the first cycle after reset, gets one wait state.
 Read data is captured at the rising edge that ends the setup phase, so a read
-returns the values that the registers held in the setup-phase cycle. A write
-takes effect at the edge that ends its access phase, so a following access
-sees it.
+returns the values that the registers held in the setup-phase cycle. In the
+access phase ``prdata_o`` is selected among registers by a select that is
+itself registered, so it follows registers only. A write takes effect at the
+edge that ends its access phase, so a following access sees it.
 
 An access ends with ``pslverr_o`` high, and has no effect, in each case
 below. A read that ends with an error returns zero.
@@ -543,22 +544,22 @@ Targets
 
 The block's targets are listed below.
 
-=======================================  ============================================================================
-Item                                     Target
-=======================================  ============================================================================
-Clock                                    ``clk_i`` 450 MHz at the ASAP7 slow corner, ``ref_clk_i`` 112.5 MHz
-Trip line or interlock to ``laser_en_o``  at most 1.0 ns at the slow corner, port to port, with no clock running
-Sub-period trip pulse                    a pulse shorter than a ``clk_i`` period latches its cause
-Over-limit sample to ``laser_en_o`` low   at most 4 ``clk_i`` cycles after the sample's port cycle, with counts of one
-Spread by scope                          every affected laser low one cycle after the source's cause latches, within
-                                         five cycles of a trip line falling
-Sample timeout                           no earlier than ``SAMPLE_TIMEOUT`` cycles after the last good POWER sample,
-                                         no later than twice that plus 4
-Stopped ``clk_i``                        every ``laser_en_o`` low and ``fault_o`` high within ``CLK_LIMIT`` + 4
-                                         reference cycles
-Stopped ``ref_clk_i``                    every laser off within ``REF_LIMIT`` + 8 core cycles
-Start-up                                 no global fault after a reset with both clocks running, at every ratio
-Parity                                   a flipped limit bit faults its laser within ``NumLasers`` + 4 cycles
-Sample throughput                        one sample a cycle, in any order, none lost or checked late
-APB                                      no wait states
-=======================================  ============================================================================
+=========================================  ============================================================================
+Item                                       Target
+=========================================  ============================================================================
+Clock                                      ``clk_i`` 450 MHz at the ASAP7 slow corner, ``ref_clk_i`` 112.5 MHz
+Trip line or interlock to ``laser_en_o``   at most 1.0 ns at the slow corner, port to port, with no clock running
+Sub-period trip pulse                      a pulse shorter than a ``clk_i`` period latches its cause
+Over-limit sample to ``laser_en_o`` low    at most 4 ``clk_i`` cycles after the sample's port cycle, with counts of one
+Spread by scope                            every affected laser low one cycle after the source's cause latches, within
+                                           five cycles of a trip line falling
+Sample timeout                             no earlier than ``SAMPLE_TIMEOUT`` cycles after the last good POWER sample,
+                                           no later than twice that plus 4
+Stopped ``clk_i``                          every ``laser_en_o`` low and ``fault_o`` high within ``CLK_LIMIT`` + 4
+                                           reference cycles
+Stopped ``ref_clk_i``                      every laser off within ``REF_LIMIT`` + 8 core cycles
+Start-up                                   no global fault after a reset with both clocks running, at every ratio
+Parity                                     a flipped limit bit faults its laser within ``NumLasers`` + 4 cycles
+Sample throughput                          one sample a cycle, in any order, none lost or checked late
+APB                                        no wait states
+=========================================  ============================================================================

@@ -21,3 +21,10 @@ lint_off -rule UNUSEDPARAM -file "*/mpsn_pkg.sv"
 // The wavelength-lock package holds the register map, and each unit uses
 // only its own part of it.
 lint_off -rule UNUSEDPARAM -file "*/mpsn_wlock_pkg.sv"
+
+// A catcher's set input is an asynchronous set alone in the design. Only the
+// assertion that the set holds the catcher samples it at clock edges, which
+// the linter counts as a synchronous use.
+lint_off -rule SYNCASYNCNET -file "*" -match "*flopped as both synchronous and async: '*set_ni'"
+lint_off -rule SYNCASYNCNET -file "*/mpsn_lsafe.sv" -match "*flopped as both synchronous and async: 'trip_ni'"
+lint_off -rule SYNCASYNCNET -file "*/mpsn_lsafe.sv" -match "*flopped as both synchronous and async: 'interlock_ok_i'"

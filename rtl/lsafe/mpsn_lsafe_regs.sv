@@ -161,6 +161,12 @@ module mpsn_lsafe_regs
     logic   parity_bad;
   } gate_t;
 
+  // Window row of one laser, with the limit already picked by the address
+  typedef struct packed {
+    logic [AdcW-1:0] limit;
+    view_t           view;
+  } row_t;
+
   // Padded to a power of two, so no read can pass the end of an input array
   view_t views[Slots];
   gate_t gates[Slots];
@@ -200,22 +206,23 @@ module mpsn_lsafe_regs
   logic     [ApbAddrW-1:0] word_addr;
   laser_t                  win_laser;
   win_reg_e                win_reg;
+  logic                    window_hit;
   logic                    laser_ok;
   laser_t                  read_laser;
-  logic     [  IndexW-1:0] read_index;
   sel_e                    read_sel;
   logic                    read_error;
+  logic                    window_read;
 
   assign word_addr  = {paddr_i[ApbAddrW-1:2], 2'b00};
   assign win_laser  = paddr_i[WindowShift+LaserW-1:WindowShift];
   assign win_reg    = win_reg_e'(paddr_i[WindowShift-1:2]);
+  assign window_hit = (paddr_i[ApbAddrW-1:RegionShift] == WindowBase[ApbAddrW-1:RegionShift]);
   assign laser_ok   = (32'(win_laser) < NumLasers);
   assign read_laser = laser_ok ? win_laser : '0;
-  assign read_index = read_laser[IndexW-1:0];
 
   always_comb begin
     read_sel = SelNone;
-    if (paddr_i[ApbAddrW-1:RegionShift] == WindowBase[ApbAddrW-1:RegionShift]) begin
+    if (window_hit) begin
       if (laser_ok) begin
         case (win_reg)
           WinPowerTrip, WinPowerWarn, WinPowerLow, WinCurrentMax: read_sel = SelLimit;
@@ -256,6 +263,7 @@ module mpsn_lsafe_regs
   end
 
   assign read_error   = (paddr_i[1:0] != 2'b00) || (read_sel == SelNone);
+  assign window_read  = window_hit && !read_error && !pwrite_i;
   assign host_laser_o = read_laser;
 
   // ===========================================================================
@@ -265,16 +273,21 @@ module mpsn_lsafe_regs
   // A setup phase that fell in reset was not captured, so its first access
   // cycle captures instead and answers one cycle later. The bus is stable
   // through the access phase, so that capture sees the same request.
-  logic         capture;
-  logic         ready_q;
-  sel_e         sel_q;
-  logic         error_q;
-  logic         write_q;
-  logic         strobe_ok_q;
-  laser_t       laser_q;
-  logic   [1:0] word_q;
-  word_t        prdata_q;
-  word_t        read_word;
+  logic           capture;
+  logic           ready_q;
+  sel_e           sel_q;
+  logic           error_q;
+  logic           write_q;
+  logic           strobe_ok_q;
+  laser_t         laser_q;
+  logic     [1:0] word_q;
+  word_t          read_word;
+  row_t           read_row;
+  word_t          global_q;
+  row_t           row_q;
+  win_reg_e       win_reg_q;
+  logic           window_q;
+  word_t          row_word;
 
   assign capture = psel_i && !(penable_i && ready_q);
 
@@ -287,7 +300,10 @@ module mpsn_lsafe_regs
       strobe_ok_q <= 1'b0;
       laser_q     <= '0;
       word_q      <= '0;
-      prdata_q    <= '0;
+      global_q    <= '0;
+      row_q       <= '0;
+      win_reg_q   <= WinPowerTrip;
+      window_q    <= 1'b0;
     end else begin
       ready_q <= capture;
       if (capture) begin
@@ -297,13 +313,19 @@ module mpsn_lsafe_regs
         strobe_ok_q <= (pstrb_i == StrobeFull);
         laser_q     <= read_laser;
         word_q      <= paddr_i[3:2];
-        prdata_q    <= (pwrite_i || read_error) ? '0 : read_word;
+        global_q    <= (pwrite_i || (paddr_i[1:0] != 2'b00)) ? '0 : read_word;
+        row_q       <= read_row;
+        win_reg_q   <= win_reg;
+        window_q    <= window_read;
       end
     end
   end
 
+  // Read data leaves from registers only. A window read takes its word from
+  // the captured row, and any other access from the captured global word,
+  // which is zero for writes, windows and failed reads.
   assign pready_o = ready_q;
-  assign prdata_o = prdata_q;
+  assign prdata_o = window_q ? row_word : global_q;
 
   // ===========================================================================
   // Access-phase checks
@@ -571,9 +593,8 @@ module mpsn_lsafe_regs
   // Read data
   // ===========================================================================
 
-  logic  [MaxLasers-1:0] fault_events_wide;
-  logic  [MaxLasers-1:0] warn_events_wide;
-  view_t                 read_view;
+  logic [MaxLasers-1:0] fault_events_wide;
+  logic [MaxLasers-1:0] warn_events_wide;
 
   always_comb begin
     fault_events_wide                = '0;
@@ -582,68 +603,80 @@ module mpsn_lsafe_regs
     warn_events_wide[NumLasers-1:0]  = warn_events;
   end
 
-  assign read_view = views[read_index];
-
+  // Global word
   always_comb begin
     read_word = '0;
-    case (read_sel)
-      SelId:            read_word = IdValue;
-      SelParams: begin
+    case (word_addr)
+      AddrId:            read_word = IdValue;
+      AddrParams: begin
         read_word[6:0]  = 7'(NumLasers);
         read_word[12:8] = 5'(AdcW);
       end
-      SelLock:          read_word[0] = lock_q;
-      SelTripCount:     read_word[RunW-1:0] = trip_count_q;
-      SelLowCount:      read_word[RunW-1:0] = low_count_q;
-      SelSampleTimeout: read_word[TimeoutW-1:0] = sample_timeout_q;
-      SelSettle:        read_word[SettleW-1:0] = settle_q;
-      SelClkLimit:      read_word[LimitCntW-1:0] = clk_limit_q;
-      SelRefLimit:      read_word[LimitCntW-1:0] = ref_limit_q;
-      SelGlobalFault: begin
+      AddrLock:          read_word[0] = lock_q;
+      AddrTripCount:     read_word[RunW-1:0] = trip_count_q;
+      AddrLowCount:      read_word[RunW-1:0] = low_count_q;
+      AddrSampleTimeout: read_word[TimeoutW-1:0] = sample_timeout_q;
+      AddrSettle:        read_word[SettleW-1:0] = settle_q;
+      AddrClkLimit:      read_word[LimitCntW-1:0] = clk_limit_q;
+      AddrRefLimit:      read_word[LimitCntW-1:0] = ref_limit_q;
+      AddrGlobalFault: begin
         read_word[2:0]  = global_i;
         read_word[10:8] = global_live_i;
       end
-      SelEvents:        read_word[NumEvents-1:0] = events;
-      SelIrqEnable:     read_word[NumIrqBits-1:0] = irq_enable;
-      SelIrqPending:    read_word[NumIrqBits-1:0] = irq_pending;
-      SelFaultEvents: begin
+      AddrEvents:        read_word[NumEvents-1:0] = events;
+      AddrIrqEnable:     read_word[NumIrqBits-1:0] = irq_enable;
+      AddrIrqPending:    read_word[NumIrqBits-1:0] = irq_pending;
+      AddrFaultEventsLo, AddrFaultEventsHi: begin
         read_word = paddr_i[2] ? fault_events_wide[MaxLasers-1:HalfLasers] :
             fault_events_wide[HalfLasers-1:0];
       end
-      SelWarnEvents: begin
+      AddrWarnEventsLo, AddrWarnEventsHi: begin
         read_word = paddr_i[2] ? warn_events_wide[MaxLasers-1:HalfLasers] :
             warn_events_wide[HalfLasers-1:0];
       end
-      SelFirstFault:    read_word = first_fault;
-      SelFirstSample:   read_word = first_sample;
-      SelFirstTime:     read_word = first_time;
-      SelTimestamp:     read_word = timestamp;
-      SelCounter: begin
-        case (paddr_i[3:2])
-          CountFault: read_word[CounterW-1:0] = fault_count;
-          CountWarn:  read_word[CounterW-1:0] = warn_count;
-          CountError: read_word[CounterW-1:0] = error_count;
-          default:    read_word[CounterW-1:0] = drop_count;
-        endcase
+      AddrFirstFault:    read_word = first_fault;
+      AddrFirstSample:   read_word = first_sample;
+      AddrFirstTime:     read_word = first_time;
+      AddrTimestamp:     read_word = timestamp;
+      AddrFaultCount:    read_word[CounterW-1:0] = fault_count;
+      AddrWarnCount:     read_word[CounterW-1:0] = warn_count;
+      AddrErrorCount:    read_word[CounterW-1:0] = error_count;
+      AddrDropCount:     read_word[CounterW-1:0] = drop_count;
+      default:           ;
+    endcase
+  end
+
+  // Laser row, an AND-OR over the decoded laser number
+  always_comb begin
+    read_row.limit = host_limits_i[paddr_i[3:2]];
+    read_row.view  = '0;
+    for (int n = 0; n < NumLasers; n++) begin
+      read_row.view |= views[n] & {$bits(view_t){win_laser == laser_t'(n)}};
+    end
+  end
+
+  // Access-cycle pick from the captured row
+  always_comb begin
+    row_word = '0;
+    case (win_reg_q)
+      WinPowerTrip, WinPowerWarn, WinPowerLow, WinCurrentMax: row_word[AdcW-1:0] = row_q.limit;
+      WinConfig: begin
+        row_word[1:0]        = row_q.view.scope;
+        row_word[GroupW+3:4] = row_q.view.group;
       end
-      SelLimit:         read_word[AdcW-1:0] = host_limits_i[paddr_i[3:2]];
-      SelConfig: begin
-        read_word[1:0]        = read_view.scope;
-        read_word[GroupW+3:4] = read_view.group;
+      WinStatus: begin
+        row_word[1:0]             = row_q.view.state;
+        row_word[4]               = row_q.view.held;
+        row_word[5]               = row_q.view.limits_ok;
+        row_word[6]               = row_q.view.parity_bad;
+        row_word[7]               = row_q.view.trip_live;
+        row_word[NumCauses+15:16] = row_q.view.causes;
       end
-      SelStatus: begin
-        read_word[1:0]             = read_view.state;
-        read_word[4]               = read_view.held;
-        read_word[5]               = read_view.limits_ok;
-        read_word[6]               = read_view.parity_bad;
-        read_word[7]               = read_view.trip_live;
-        read_word[NumCauses+15:16] = read_view.causes;
+      WinSamples: begin
+        row_word[AdcW-1:0]               = row_q.view.last_power;
+        row_word[AdcW+SampleW-1:SampleW] = row_q.view.last_current;
       end
-      SelSamples: begin
-        read_word[AdcW-1:0]               = read_view.last_power;
-        read_word[AdcW+SampleW-1:SampleW] = read_view.last_current;
-      end
-      default:          ;
+      default: ;
     endcase
   end
 
