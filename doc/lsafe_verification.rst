@@ -38,9 +38,9 @@ Comparator  over-power comparator per laser at its own threshold, with bounce, a
 Interlock   open, close, bounce and sub-period pulses
 ==========  ==================================================================================
 
-The default top also builds in Verilator with the coverage options, and
-its 35 directed and target tests and a random test of 20,000 operations
-pass there.
+Every top also builds in Verilator with the coverage options, and every
+test of class ci of the four tops passes there from a random start
+(section Coverage).
 
 Every transition of a trip line, the interlock and ``rst_ni`` that the
 scoreboard checks to the cycle lies at least 15 % of a ``clk_i`` period
@@ -128,7 +128,10 @@ Tests                                           Check
 ``lsafe_global``, ``lsafe_clock_faults``        INTERLOCK, CLOCK and REF_CLOCK, each with CLEAR_GLOBAL refused
                                                 while live and accepted, ENABLE refused until CLOCK falls,
                                                 interlock bounce, ``clk_i`` slowed to a third with no fault and
-                                                twentyfold with CLOCK
+                                                twentyfold with CLOCK. After a stopped ``clk_i`` runs again,
+                                                ``EVENTS`` bit 1 reads one, ``IRQ_PENDING`` and ``irq_o``
+                                                follow ``IRQ_ENABLE`` bit 1, and the W1C write clears it.
+                                                ``REF_LIMIT`` and ``CLK_LIMIT`` of zero raise REF_CLOCK and CLOCK
 ``lsafe_test_inject``                           TEST in every state, INJECT of each limit, parity restored by
                                                 INJECT and by a write, CLEAR refused while parity fails
 ``lsafe_limits``, ``lsafe_samples``,            samples at and around every limit, error flags, laser numbers
@@ -140,11 +143,18 @@ Tests                                           Check
                                                 record's ranking within an edge and its capture at a clear
 ``lsafe_timeout``                               the sample timeout with POWER, CURRENT and error-flagged
                                                 samples, a lowered period and a period of zero
+``lsafe_timeout_period``                        the NO_SAMPLE edge to the cycle at period ends 4, 7 and 11 of 64
+                                                cycles from a reset at a known cycle, and at period ends 2, 6
+                                                and 11 after ``SAMPLE_TIMEOUT`` is lowered to 40 at 50 cycles
+                                                into a period, with ``laser_en_o`` and ``STATUS`` read on both
+                                                sides of the edge and one ENABLE accepted at the edge before a
+                                                period end
 ``lsafe_reset_mid``, ``_wide``                  resets in mid-traffic, an access in flight through reset, an
                                                 access in the first cycle after reset and one whose setup phase
                                                 falls in reset, trip line and interlock low as reset ends
 ``lsafe_reset_domains``                         the reference domain held in reset by a stopped ``ref_clk_i``
-                                                and the core domain held by a stopped ``clk_i``
+                                                and the core domain held by a stopped ``clk_i``, with the CLOCK
+                                                event and its interrupt after the core domain leaves reset
 ``lsafe_ls01_offsets`` to                       the review findings LS-01 to LS-05 (Marengo-PSN Design Review,
 ``lsafe_ls05_fault_stopped``                    section Laser-Array Safety Monitor)
 ``lsafe_target_*``                              the targets of section 4, each printing its figure on a ``NOTE``
@@ -158,6 +168,11 @@ Tests                                           Check
 ==============================================  ====================================================================
 
 Every test counts its own comparisons and fails if it made none.
+
+The block's mutant rows M55 (the CLOCK event never set) and M66 (the period
+counter of the sample timeout restarted at the wrong value) are killed by
+``lsafe_reset_domains`` and ``lsafe_timeout_period``, as recorded in the
+mutant table. ``lsafe_clock_faults`` also kills M55.
 
 Targets
 =======
@@ -198,6 +213,49 @@ The 1.0 ns from a trip line or the interlock to ``laser_en_o`` and the
 450 MHz clock are timing figures of the layout and are not measured by
 these tests.
 
+Coverage
+========
+
+The tests were run in the coverage build of ``make coverage``, with line,
+branch and cover-point counting and every variable started from a random
+value. A run of named tests builds only the block's testbench, so it fails
+the project's 90 % target as a subset while it still shows, per test, that
+the test passes under Verilator. Every test of the default top other than
+``lsafe_random_2`` and ``lsafe_random_3`` passed in the run below, and the
+other three tops were run in the same way with their 13 tests, all of which
+passed. The figures of the block's units in the default-top run are listed
+below.
+
+==================  ===================  ==================
+Unit                Lines                Branches
+==================  ===================  ==================
+mpsn_lsafe_check    33 / 33 (100.0 %)    36 / 36 (100.0 %)
+mpsn_lsafe_clkmon   13 / 13 (100.0 %)    20 / 22 (90.9 %)
+mpsn_lsafe_ctrl     131 / 131 (100.0 %)  38 / 38 (100.0 %)
+mpsn_lsafe_events   41 / 41 (100.0 %)    30 / 30 (100.0 %)
+mpsn_lsafe_limits   59 / 59 (100.0 %)    26 / 26 (100.0 %)
+mpsn_lsafe_regs     145 / 146 (99.3 %)   44 / 44 (100.0 %)
+==================  ===================  ==================
+
+The figures were measured by ``make coverage TESTS='...'`` naming the 37
+tests of the default top in ``dv/tests.list`` other than ``lsafe_random_2``
+and ``lsafe_random_3``. The two branches that hold the watch counts of the
+clock monitor at their largest value are not reached, nor is one default arm
+of the register block. All 45 cover points of the block (``c_lsafe_``) were
+hit by the top-level tests, and every one of them by the default top alone,
+so none is waived. ``c_lsafe_err_laser`` is hit at 16 lasers and at one
+laser. It cannot be hit at 64 lasers, where no laser window lies at or above
+``NumLasers``.
+
+``lsafe_random_2`` and ``lsafe_random_3`` are listed in
+``dv/coverage/left_out.txt``. Each takes about 140 s in the coverage
+simulator, and every line, branch and cover point that either hits was hit
+by the tests that stay, in the per-test data of a run of all 51 top-level
+tests of class ci, all of which passed. They still run in ``make test``. ``lsafe_random_1``
+(about 145 s) stays as the random test of the coverage run, and
+``lsafe_counters`` (about 90 s) stays because it hits points that no other
+test does. Every other test takes under 25 s there.
+
 Known Issues
 ============
 
@@ -229,9 +287,10 @@ reason.
        them the RTL agrees, but the specification should state them. A
        sample both out of range and error-flagged is never driven, because
        the specification does not say which counter it enters.
-   * - Other tops in Verilator
-     - Only the default top was built and run in Verilator with the
-       coverage options. The three other tops were not.
+   * - Watch counts at their largest value
+     - No test stops a clock for as long as the clock monitor's watch
+       counts need to reach their largest value, so the two branches that
+       hold them there are not run (section Coverage).
    * - Stimulus steered by the model
      - The random tests pick the laser of an ENABLE or CLEAR from the
        model's states, so that lasers keep running. The checks are not

@@ -214,6 +214,7 @@ module mpsn_lsafe_tb #(
       "events":            test_events();
       "first":             test_first();
       "timeout":           test_timeout();
+      "timeout_period":    test_timeout_period();
       "reset_mid":         test_reset_mid();
       "reset_domains":     test_reset_domains();
       "clock_faults":      test_clock_faults();

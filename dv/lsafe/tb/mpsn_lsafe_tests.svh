@@ -1144,3 +1144,104 @@ task automatic test_timeout();
   clear_now(k);
   read_all_registers();
 endtask
+
+// =============================================================================
+// Sample timeout period to the cycle
+// =============================================================================
+
+// laser_en_o of laser k high in the cycle that the edge closes and low in
+// the next one, seen at falling edges away from the edge itself
+task automatic watch_fall(int k, longint edge_cycle, string what);
+  @(negedge clk_i);
+  while (cycle < edge_cycle) begin
+    if (laser_en_o[k] !== 1'b1) begin
+      fail($sformatf("%s: laser_en_o[%0d] low in cycle %0d, before the period end closing cycle %0d",
+                     what, k, cycle, edge_cycle));
+      return;
+    end
+    @(negedge clk_i);
+  end
+  expect_true(laser_en_o[k] === 1'b1, $sformatf("%s: laser_en_o[%0d] low in cycle %0d", what, k,
+                                                 cycle));
+  @(negedge clk_i);
+  expect_true(laser_en_o[k] === 1'b0, $sformatf("%s: laser_en_o[%0d] high in cycle %0d, after the period end",
+                                                 what, k, cycle));
+endtask
+
+// ENABLE with its setup phase in cycle enable_setup and no samples after it.
+// The laser is armed at the first period end from the ENABLE on and latches
+// NO_SAMPLE at the next. STATUS is read with its setup phase in the cycle
+// that the latching edge closes (state running) or in the one after it
+// (FAULT with NO_SAMPLE).
+task automatic silent_periods(int k, longint enable_setup, longint period_ends[$], bit read_after,
+                              string what);
+  longint           fall;
+  logic [DataW-1:0] status;
+  bit               error;
+  fall = -1;
+  command(k, CmdEnable, 1'b0, what, 0, enable_setup);
+  foreach (period_ends[i]) begin
+    if (period_ends[i] >= enable_setup + 2) begin
+      fall = period_ends[i + 1];
+      break;
+    end
+  end
+  note($sformatf("%s: ENABLE at edge %0d, NO_SAMPLE expected at the edge closing cycle %0d", what,
+                 enable_setup + 1, fall));
+  fork
+    watch_fall(k, fall, what);
+    apb_access(1'b0, win(k, WinStatus), '0, 4'h0, status, error, read_after ? fall + 1 : fall);
+  join
+  if (read_after) begin
+    expect_true(status[1:0] == StateFault && status[24:16] == cause_bit(4),
+                $sformatf("%s: STATUS %08h read after the period end, expected FAULT with NO_SAMPLE",
+                          what, status));
+  end else begin
+    expect_true(status[0] == 1'b1 && status[24:16] == '0,
+                $sformatf("%s: STATUS %08h read at the period end, expected STARTING or ON", what,
+                          status));
+  end
+  wait_cycles(4);
+  expect_causes(k, cause_bit(4), what);
+  clear_now(k);
+endtask
+
+task automatic test_timeout_period();
+  int               k;
+  int               period;
+  int               lowered;
+  longint           r;
+  longint           f;
+  longint           lowered_write;
+  longint           ends[$];
+  @(posedge clk_i);
+  k       = laser(3);
+  period  = 64;
+  lowered = 40;
+
+  // From a reset at a known cycle the counter runs with the reset period
+  // until SAMPLE_TIMEOUT is written, well inside the first period
+  reset_block(3, r);
+  f = first_cycle;
+  unlock();
+  write_ok(AddrSettle, 0);
+  set_normal_limits(k);
+  write_expect(AddrSampleTimeout, period, 1'b0, "SAMPLE_TIMEOUT", f + 40);
+  for (int j = 1; j <= 40; j++) ends.push_back(f + j * period - 1);
+
+  // Enabled after two, five and nine silent periods
+  silent_periods(k, ends[1] + 10, ends, 1'b0, "NO_SAMPLE at period end 4");
+  silent_periods(k, ends[4] + 33, ends, 1'b1, "NO_SAMPLE at period end 7");
+  silent_periods(k, ends[8] + 50, ends, 1'b0, "NO_SAMPLE at period end 11");
+
+  // A lowered SAMPLE_TIMEOUT ends the running period at the first edge
+  // where the count has reached it, here 50 cycles into the period
+  lowered_write = ends[13] + 50 - 2;
+  write_expect(AddrSampleTimeout, lowered, 1'b0, "lowered SAMPLE_TIMEOUT", lowered_write);
+  ends.delete();
+  for (int j = 0; j <= 40; j++) ends.push_back(lowered_write + 2 + j * lowered);
+  silent_periods(k, ends[0] + 5, ends, 1'b1, "NO_SAMPLE at period end 2 after the lowered one");
+  silent_periods(k, ends[4] + 20, ends, 1'b0, "NO_SAMPLE at period end 6 after the lowered one");
+  silent_periods(k, ends[9] + 38, ends, 1'b1, "NO_SAMPLE at period end 11 after the lowered one");
+  read_all_registers();
+endtask

@@ -67,6 +67,25 @@ task automatic clock_fall_watch(longint accepted);
               "CLOCK did not fall within 4 ref_clk_i and 4 clk_i cycles of CLEAR_GLOBAL");
 endtask
 
+// EVENTS CLOCK after a CLOCK fault, with IRQ_PENDING and irq_o following
+// IRQ_ENABLE bit 1, then cleared by its W1C write
+task automatic clock_event_check(string what);
+  read_expect(AddrEvents, 32'h2, 32'h2, {what, ": EVENTS CLOCK"});
+  read_expect(AddrIrqPending, 32'h0, 32'h3F, {what, ": IRQ_PENDING with IRQ_ENABLE zero"});
+  wait_cycles(2);
+  expect_true(irq_o === 1'b0, {what, ": irq_o high with IRQ_ENABLE zero"});
+  write_ok(AddrIrqEnable, 32'h2);
+  read_expect(AddrIrqPending, 32'h2, 32'h3F, {what, ": IRQ_PENDING CLOCK"});
+  wait_cycles(2);
+  expect_true(irq_o === 1'b1, {what, ": irq_o low with the CLOCK event enabled"});
+  write_ok(AddrEvents, 32'h2);
+  read_expect(AddrEvents, 32'h0, 32'h2, {what, ": EVENTS CLOCK after its clearing write"});
+  read_expect(AddrIrqPending, 32'h0, 32'h3F, {what, ": IRQ_PENDING after the clearing write"});
+  wait_cycles(2);
+  expect_true(irq_o === 1'b0, {what, ": irq_o high after the CLOCK event cleared"});
+  write_ok(AddrIrqEnable, 32'h0);
+endtask
+
 // =============================================================================
 // Reset in mid-traffic
 // =============================================================================
@@ -222,6 +241,7 @@ task automatic test_reset_domains();
   start_clk();
   wait_cycles(8);
   read_expect(AddrGlobalFault, 32'h2, 32'h2, "CLOCK latched after clk_i restarts");
+  clock_event_check("clk_i stopped through a reset");
   wait_cycles(200);
   unlock();
   write_expect(AddrGlobalCmd, 1, 1'b0, "CLEAR_GLOBAL after clk_i runs");
@@ -281,6 +301,8 @@ task automatic test_clock_faults();
   command(0, CmdEnable, 1'b0, "ENABLE after CLEAR_GLOBAL");
 
   // CLOCK: clk_i stops, the latch turns every laser off and raises fault_o
+  write_ok(AddrEvents, 32'hF);
+  read_expect(AddrEvents, 32'h0, 32'h7, "EVENTS cleared before clk_i stops");
   wait_cycles(2 * TickCycles + 2);
   stop_clk();
   #((64 + 8) * ref_period);
@@ -293,6 +315,7 @@ task automatic test_clock_faults();
   if (!gf_before[9] && !gf_after[9]) expect_true(!error, "CLEAR_GLOBAL refused with CLOCK not live");
   wait_cycles(200);
   read_expect(AddrGlobalFault, 32'h0, 32'h700, "CLOCK not live after clk_i runs");
+  clock_event_check("clk_i stopped");
   reg_read(AddrGlobalFault, data);
   if (data[1]) begin
     write_expect(AddrGlobalCmd, 1, 1'b0, "CLEAR_GLOBAL after clk_i runs");
@@ -311,6 +334,19 @@ task automatic test_clock_faults();
   expect_true(laser_en_o === '0 && fault_o === 1'b1,
               "lasers on or fault_o low with clk_i slowed twentyfold");
   clk_period = 2.222;
+
+  // Watch limits of zero act as one, below what the running clocks need
+  wait_cycles(200);
+  write_expect(AddrGlobalCmd, 1, 1'b0, "CLEAR_GLOBAL after clk_i runs at full speed");
+  clock_fall_watch(cycle);
+  read_expect(AddrGlobalFault, 32'h0, 32'h707, "GLOBAL_FAULT before the watch limits of zero");
+  write_ok(AddrRefLimit, 0);
+  wait_cycles(20);
+  read_expect(AddrGlobalFault, 32'h4, 32'h4, "REF_CLOCK with REF_LIMIT zero");
+  write_ok(AddrRefLimit, 128);
+  write_ok(AddrClkLimit, 0);
+  #(40 * ref_period);
+  read_expect(AddrGlobalFault, 32'h2, 32'h2, "CLOCK with CLK_LIMIT zero");
 
   // Both clocks running again: reset, and the scoreboard takes over
   reset_block(3, r);
