@@ -165,9 +165,12 @@ Targets
 
 The targets of the specification were measured by the closed-loop tests,
 each with the ring model of the specification's Targets section, on the RTL
-with the first-resonance sweep, the loss limit at half the peak and the
-DAC port register that loads only when empty. The figures are given below
-with the make target that measured them.
+of release 1.2, with the first-resonance sweep, the loss limit at half the
+peak and the pair of DAC output registers. The two long runs
+(``wlock_acquire_long`` and ``wlock_wl05_neighbours_long``) were measured on
+the RTL before the register pair, whose DAC port loaded only when empty,
+and were not run again. The figures are given below with the make target
+that measured them.
 
 ===================  ==========================================  ==========================================  ===================================================
 Item                 Target                                      Measured                                    Make target
