@@ -620,18 +620,82 @@ sections above.
        known
      - ``make gl-ctrl``, ``make gl-wlock``
 
+Release 1.2
+===========
+
+Release 1.2 adds the laser-array safety monitor and fixes the findings of
+the review of release 1.1. In the network a host reset now marks the node
+lookups stale only in the cycle that releases that host's reservations
+(DR-27, ``tb_tap_reset_held``). The three ``ID`` registers read
+0x4D50_0102, 0x574C_0102 and 0x4C53_0102. The results are listed below,
+each with the make target that measured it. The CI figures come from one
+run of ``.ci/run`` on a clean checkout, which took 1,549 s on 8 cores.
+Figures of the network that its 1.2 change cannot move, such as throughput
+and latency, are those of the sections above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Check
+     - Network
+     - Wavelength-lock controller
+     - Safety monitor
+   * - CI tests (``make test``)
+     - 148 passed
+     - 64 passed
+     - 62 passed
+   * - Lint and elaboration (``make lint``, ``make elab``)
+     - 16 builds clean, the common wrappers among them
+     - 4 builds clean
+     - 3 builds clean (1, 16 and 64 lasers)
+   * - Line and branch coverage (``make coverage``)
+     - 98.6 % of lines, 97.3 % of branches
+     - 98.6 % of lines, 97.6 % of branches
+     - 99.8 % of lines, 99.0 % of branches
+   * - Cover points (``make coverage``)
+     - 86 of 86 hit
+     - 129 of 130 hit, 1 waived
+     - 45 of 45 hit
+   * - Formal proofs (``make formal``)
+     - 7 proof tasks and 5 cover tasks pass
+     - 6 proof tasks and 4 cover tasks pass
+     - 6 proof tasks and 3 cover tasks pass
+   * - Mutants (``make mutants``)
+     - 29 of 30 killed, 1 waived
+     - 15 of 15 killed
+     - 15 of 15 killed
+   * - Synthesis, slow corner, 2222 ps (``make synth``)
+     - ``mpsn_ctrl`` +47.1 ps, one run
+     - +22.3 ps, three equal runs
+     - +174.3 ps, three equal runs
+   * - Layout, WC and BC (``make pnr``)
+     - ``mpsn_ring_ctrl`` run again, setup +194.1/+812.5 ps, hold
+       +52.3/+13.3 ps, proved equal. The other units keep their 1.1
+       figures
+     - setup +229.5/+347.4 ps, hold +65.1/+15.5 ps, proved equal
+     - setup +156.9/+310.9 ps, hold +57.1/+26.4 ps, trip path 211.6 ps,
+       proved equal
+   * - Synthesized netlist from X (``make gl-ctrl``, ``gl-wlock``,
+       ``gl-lsafe``)
+     - the directed test passes, 32,119 cycles with every control output
+       known
+     - ``enable_lock`` passes, 215,829 cycles with every control output
+       known
+     - the directed test passes, 972 cycles with every control output
+       known
+
 The known issues of the network follow. Those of the wavelength-lock
-controller, among them the acquisition over the reset sweep range that
-``wlock_acquire_reset_small`` fails and its thin synthesis margin, are
-listed in its verification document, section Known Issues.
+controller and of the safety monitor are listed in their verification
+documents, section Known Issues.
 
 Known Issues
 ============
 
 Every failing test, missed target and known weakness of the network is
 listed below with its reason. No test of the network fails. Those of the
-wavelength-lock controller are listed in its verification document, section
-Known Issues.
+wavelength-lock controller and of the safety monitor are listed in their
+verification documents, section Known Issues.
 
 .. list-table::
    :header-rows: 1

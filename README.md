@@ -1,8 +1,9 @@
 # Marengo-PSN
 
 Marengo-PSN is a packetized instrument-access network for the electronic die
-of a silicon-photonics engine, with a companion block that locks microring
-resonances to their laser lines. The controller `mpsn_ctrl` takes read, write,
+of a silicon-photonics engine, with two companion blocks: one locks microring
+resonances to their laser lines, and one keeps every laser of the engine's
+laser array inside its safe limits. The controller `mpsn_ctrl` takes read, write,
 read-modify-write, poll and broadcast requests from an APB4 slave, an IEEE
 1149.1 TAP and a command-list sequencer, and drives four byte-wide rings of
 up to 64 ring nodes `mpsn_node` each. Every node reaches heater DACs, bias
@@ -41,11 +42,33 @@ shared monitor ADC and a write port toward the heater DACs.
             |                                                                S2 demodulator  |
  hold_i --->| synchronizer ----------------------------------------------->  S3-S6 servo    |
             |                                                                S7 mode stage   |
- DAC <------| code table: latest code a channel, round-robin <--- codes ---- S8 write-back   |
+ DAC <------| output register pair <-- code table: latest code a channel <-- S8 write-back   |
             |                                                                |   context RAM |
  locked_o <-| status: sticky events, pending vector, irq <------ events -----+              |
  irq_o <----|                                                                               |
             +-------------------------------------------------------------------------------+
+```
+
+The laser-array safety monitor `mpsn_lsafe` is a block of its own as well.
+It checks a stream of monitor-photodiode power and bias-current samples
+against per-laser limits, watches a trip line per laser from an analog
+over-power comparator and an external interlock, and drives the enable line
+of each of up to 64 laser drivers. A fault turns its laser off and keeps it
+off until the management core clears it. A trip line or the interlock turns
+lasers off through a pulse catcher and a gate cell with no clock edge, and a
+stopped core or reference clock turns every laser off.
+
+```
+              +------------------------------- mpsn_lsafe -------------------------------+
+ APB4 ------->| registers: key lock, window, commands, events, record, counters ---> irq_o |
+              |      | limits, commands                 ^ state, causes                   |
+ samples ---->| checker: capture, limit fetch, runs ---> laser control: states, causes,  |
+              |      ^ limit store, parity scan          spread, timers, global faults  |
+ trip_ni ---->| catchers --+--------- synchronized ------^            | enable regs      |
+ interlock -->| catcher ---+                                           v                  |
+ ref_clk_i -->| clock monitor: CLOCK latch (ref domain) ----> output gates --------------+--> laser_en_o
+              |                                                        +----------------+--> fault_o
+              +--------------------------------------------------------------------------+
 ```
 
 ## Features
@@ -89,24 +112,55 @@ The wavelength-lock controller has these features:
 - One engine operation a cycle over a context RAM on register-file macros,
   window accesses within 24 cycles and global registers without wait
   states, sticky events with a masked level interrupt, and 1 to 64 channels.
+- A sweep that ends at its first resonance, a loss limit of half the peak,
+  and UNLOCKED with a lock-loss count on every loss of lock.
+
+The laser-array safety monitor has these features:
+
+- Laser states OFF, STARTING, ON and FAULT, with causes OVER_POWER,
+  OVER_CURRENT, UNDER_POWER, TRIP, NO_SAMPLE, CONFIG, TEST, GROUP and GLOBAL
+  latched per laser, and a fault that always wins over a command decided
+  for the same edge.
+- One sample a cycle in any laser order, with consecutive-sample runs per
+  laser and kind, so an over-limit sample turns its laser off at the fourth
+  clock edge after its port cycle.
+- Spread of a fault to the laser's group or to the whole array, held from
+  registered state until the faulting laser is cleared.
+- Pulse catchers on every trip line and on the interlock that latch pulses
+  shorter than a clock period and force the enable low with no clock edge.
+- Watches of the core clock from the reference clock and of the reference
+  clock from the core clock, the CLOCK latch forcing every enable low and
+  `fault_o` high while the core clock is stopped.
+- Limits with parity and a continuous parity scan, a key lock on every
+  configuration register and command that can turn a laser on, a
+  first-fault record with a cycle timestamp, sticky events, saturating
+  counters, and 1 to 64 lasers.
 
 The packet format, ports, register map and ordering rules are specified in
 `doc/interface.rst`; `doc/architecture.rst` describes the design as built,
-`doc/design_review.rst` the review findings of both blocks and what covers
-each, and `doc/verification.rst` the testbenches, targets and known issues.
+`doc/design_review.rst` the review findings of the three blocks and what
+covers each, and `doc/verification.rst` the testbenches, targets and known
+issues.
 The C register header is `sw/mpsn_regs.h`. The wavelength-lock controller
 has its own specification (`doc/wlock_interface.rst`), architecture note
 (`doc/wlock_architecture.rst`), verification document
-(`doc/wlock_verification.rst`) and register header (`sw/mpsn_wlock_regs.h`).
+(`doc/wlock_verification.rst`) and register header (`sw/mpsn_wlock_regs.h`),
+and so has the safety monitor (`doc/lsafe_interface.rst`,
+`doc/lsafe_architecture.rst`, `doc/lsafe_verification.rst`,
+`sw/mpsn_lsafe_regs.h`).
 
 ## Release
 
-This is release 1.1, the instrument network with the wavelength-lock
-controller beside it. The network's `ID` register reads 0x4D50_0101, block
-0x4D50 with major release 1 and minor release 1, and `tb_release_id` checks
-it. The wavelength-lock controller's `ID` register reads 0x574C_0101, block
-0x574C, release 1.1, checked by `wlock_regs`. Its layout sign-off is listed
-in `syn/README.rst` and its open items in `doc/wlock_verification.rst`.
+This is release 1.2: the instrument network, the wavelength-lock
+controller and the laser-array safety monitor. The three `ID` registers
+read 0x4D50_0102 (network, checked by `tb_release_id`), 0x574C_0102
+(wavelength-lock controller, checked by `wlock_regs`) and 0x4C53_0102
+(safety monitor, checked by `lsafe_regs`), each block code with major
+release 1 and minor release 2. Release 1.2 adds the safety monitor and
+fixes the review findings of release 1.1 in the other two blocks: a TAP
+reset no longer holds back the other hosts, and the wavelength-lock sweep,
+loss-of-lock and DAC port rules changed as `doc/design_review.rst` lists.
+The layout sign-off of each block is listed in `syn/README.rst`.
 
 ## Building and testing
 
@@ -118,13 +172,14 @@ make -j2 --output-sync=target coverage lint test elab mutants formal
 
 The command runs line and branch coverage with the test plan's cover points
 beside lint on every build, the unit and top-level tests, the elaboration
-check, the mutants and the formal proofs of both blocks, two targets at a
-time. It took 23 minutes on 8 cores and needs about 16 GB of memory. Other
+check, the mutants and the formal proofs of the three blocks, two targets
+at a time. It took 26 minutes (1,549 s) on 8 cores and needs about 16 GB of
+memory. Other
 targets: `make model` (protocol models), `make test-long` (long tests,
-throughput), `make synth` (full-size synthesis), `make gl-ctrl` and
-`make gl-wlock` (top-level tests on the synthesized controller and
-wavelength-lock controller) and `make pnr` (layout, equivalence and
-gate-level tests of the units). The tools that run each step, their
+throughput), `make synth` (full-size synthesis), `make gl-ctrl`,
+`make gl-wlock` and `make gl-lsafe` (tests on the synthesized controller,
+wavelength-lock controller and safety monitor) and `make pnr` (layout,
+equivalence and gate-level tests of the units). The tools that run each step, their
 versions and their options are listed in `tools/README.rst`, and the layout
 flow in `syn/README.rst`.
 
@@ -132,9 +187,11 @@ flow in `syn/README.rst`.
 
 The figures below were measured by the make target named beside each.
 Targets are those of the requirements. Every figure was measured on the RTL
-of this release, except the throughput and the protocol models, which were
-measured on that of release 1.0, whose only change in 1.1 is the `ID`
-value.
+of this release, except the throughput, the transactions under errors and
+the protocol models, which were measured on that of release 1.0. Since
+then the network's RTL has changed only in its `ID` value and in how the
+engine marks its node lookups when a host's reset releases that host's
+reservations.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -143,14 +200,14 @@ value.
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
-| Unit and top-level tests of both blocks | all pass | 203 passed, 0 failed | `make test` |
-| Line and branch coverage of the RTL | 90 % | 98.5 % of lines, 97.4 % of branches of both blocks, every exclusion with a reason | `make coverage` |
+| Unit and top-level tests of the three blocks | all pass | 274 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 62 of the safety monitor) | `make test` |
+| Line and branch coverage of the RTL | 90 % | 98.7 % of lines, 97.6 % of branches of the three blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | all 86 hit | `make coverage` |
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
-| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +149.6 ps worst setup slack, three equal runs on the 1.1 RTL | `make synth-mpsn_ctrl` |
-| Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed on the 1.1 RTL, 32,119 cycles checked | `make gl-ctrl` |
+| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +47.1 ps worst setup slack, one run | `make synth-mpsn_ctrl` |
+| Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,119 cycles checked | `make gl-ctrl` |
 
 The wavelength-lock controller's figures were measured on the RTL of this
 release, each by the make target named beside it. Targets are those of its
@@ -159,25 +216,51 @@ model with the reset profile.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Acquisition, 32 channels | each LOCKED within 32 updates of the end of its own sweep | worst 4.5 updates (sweeps of 256 codes), 8.0 (sweeps of 2,048 codes) | `make test TESTS=wlock_acquire`, `make test-long TESTS=wlock_acquire_long` |
-| Accuracy while LOCKED | mean within FWHM/32 (16 codes), every update within FWHM/8 (64) | mean 0.61 codes, worst 4.2 | `make test TESTS=wlock_accuracy` |
+| Acquisition, 32 channels | each LOCKED within 32 updates of the end of its own sweep | worst 4.4 updates (sweeps of 256 codes) | `make test TESTS=wlock_acquire` |
+| Acquisition over the reset sweep range, 5 channels | the same | worst 4.9 updates | `make test TESTS=wlock_acquire_reset_small` |
+| Accuracy while LOCKED | mean within FWHM/32 (16 codes), every update within FWHM/8 (64) | mean 0.60 codes, worst 3.6 | `make test TESTS=wlock_accuracy` |
 | Tracking, drift of FWHM/64 per update | no unlock | no unlock, worst 12.1 codes | `make test TESTS=wlock_tracking` |
 | Step of FWHM/4 | within FWHM/32 in 40 updates, neighbours LOCKED | 3.6 updates, neighbours LOCKED | `make test TESTS=wlock_step` |
 | Hold | no bias change, relock without a sweep | no change, relocked in 5.0 updates | `make test TESTS=wlock_hold_target` |
 | Range, 128 codes from each end and at 32,768 | lock and accuracy target | worst 1.6 codes | `make test TESTS=wlock_wl01_range` |
-| Neighbours through a disable and re-sweep | both LOCKED | both LOCKED, worst 21.5 codes | `make test TESTS=wlock_wl05_neighbours` |
+| Neighbours through a disable and re-sweep | both LOCKED | both LOCKED, worst 21.9 codes | `make test TESTS=wlock_wl05_neighbours` |
+| Resonance jump of 330, -500 and 677 codes from a LOCKED bias | leaves LOCKED with UNLOCKED, relocks | left after 4.0 updates each; -500 and 677 re-acquired and LOCKED 4.8 updates after the sweep, 330 pulled back without a sweep and LOCKED 8.0 updates later | `make test TESTS=wlock_false_lock_jump` |
 | Engine throughput, `SLOT_CYCLES` 16, 32 channels | every slot served | 1,280 of 1,280 | `make test TESTS=wlock_throughput` |
 | APB wait states | 0 for globals, window within 24 cycles | 0, window worst 19 | `make test TESTS=wlock_apb_waits` |
-| Line and branch coverage | 90 % | 98.5 % of lines, 97.5 % of branches | `make coverage` |
+| Line and branch coverage | 90 % | 98.6 % of lines, 97.6 % of branches | `make coverage` |
 | Cover points | every point hit or waived with a reason | 129 of 130 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | all proved | 4 unbounded proofs (6 tasks) and 4 cover tasks pass | `make formal` |
 | Mutants | all killed, at most two waived | 15 of 15 killed (M39 to M53) | `make mutants` |
-| Full-size synthesis, slow corner | 2222 ps | +1.0 ps worst setup slack, three equal runs | `make synth-mpsn_wlock` |
-| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +171.3/+319.2 ps, hold +61.1/+12.3 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
-| Synthesized block from unknown state, `enable_lock` | control outputs known from reset, test passes | passed, 233,715 cycles checked, none unknown | `make gl-wlock` |
+| Full-size synthesis, slow corner | 2222 ps | +22.3 ps worst setup slack, three equal runs | `make synth-mpsn_wlock` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +229.5/+347.4 ps, hold +65.1/+15.5 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
+| Synthesized block from unknown state, `enable_lock` | control outputs known from reset, test passes | passed, 215,829 cycles checked, none unknown | `make gl-wlock` |
 
-The acquisition over the reset sweep range, which is the whole code range,
-misses its target as stated (`wlock_acquire_reset_small`, a known issue).
+The safety monitor's figures were measured on the RTL of this release, each
+by the make target named beside it. Targets are those of its
+specification, and the layout figures are those of the default size of 16
+lasers.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| Trip line or interlock to `laser_en_o`, routed, slow corner | at most 1.0 ns, port to port | 211.6 ps (trip), 275.4 ps (interlock) | `make pnr-unit-mpsn_lsafe` |
+| Sub-period trip pulse | latches its cause | a pulse of 0.02 of a period latched | `make test TESTS=lsafe_target_pulse` |
+| Over-limit sample to `laser_en_o` low, counts of one | at most 4 cycles | 4 cycles at worst | `make test TESTS=lsafe_target_sample` |
+| Spread by scope | one cycle after the cause latches, within 5 of a trip line falling | 1 cycle, 5 cycles from the trip, at 16 and 64 lasers | `make test TESTS="lsafe_target_spread lsafe_target_spread_wide"` |
+| Sample timeout, `SAMPLE_TIMEOUT` 100 | 100 to 204 cycles after the last good sample | 109 to 193 cycles | `make test TESTS=lsafe_target_timeout` |
+| Stopped `clk_i` | every laser off and `fault_o` high within `CLK_LIMIT` + 4 reference cycles | 66.0 of 68 (`CLK_LIMIT` 64), 26.0 of 28 (24) at worst | `make test TESTS=lsafe_target_clk_stop` |
+| Stopped `ref_clk_i` | every laser off within `REF_LIMIT` + 8 cycles | 132 of 136 (`REF_LIMIT` 128), 44 of 48 (40) | `make test TESTS=lsafe_target_ref_stop` |
+| Start-up | no global fault after reset at every clock ratio | none after 18 resets at six ratios | `make test TESTS=lsafe_target_startup` |
+| Parity | a flipped limit bit faults its laser within `NumLasers` + 4 cycles | 18 of 20 (16 lasers), 62 of 68 (64 lasers) | `make test TESTS="lsafe_target_parity lsafe_target_parity_wide"` |
+| Sample throughput | one sample a cycle, none lost or checked late | 20,100 samples in 20,106 cycles, all checked | `make test TESTS=lsafe_target_throughput` |
+| APB | no wait states | none in 2,000 accesses | `make test TESTS=lsafe_target_apb` |
+| Settle time, `SETTLE` 10 at the reset tick | 4,500 to 4,950 cycles | 4,597 to 4,811 cycles | `make test TESTS=lsafe_target_settle` |
+| Line and branch coverage | 90 % | 99.8 % of lines, 99.0 % of branches | `make coverage` |
+| Cover points | every point hit or waived with a reason | all 45 hit | `make coverage` |
+| Formal proofs | all proved | 6 unbounded proof tasks and 3 cover tasks pass, at 2 to 4 lasers | `make formal` |
+| Mutants | all killed, at most two waived | 15 of 15 killed (M54 to M68) | `make mutants` |
+| Full-size synthesis, slow corner, `ref_clk_i` 112.5 MHz | 2222 ps | +174.3 ps worst setup slack, three equal runs | `make synth-mpsn_lsafe` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +156.9/+310.9 ps, hold +57.1/+26.4 ps, routed netlist proved equal | `make pnr-unit-mpsn_lsafe` |
+| Synthesized block from unknown state, directed test | control outputs known and every `laser_en_o` low after reset, test passes | passed, 972 cycles checked, none unknown | `make gl-lsafe` |
 
 Layout, equivalence and gate-level results of the node and of the
 controller's units are in `syn/README.rst` (`make pnr`). Every unit routes
@@ -187,20 +270,29 @@ by unit, not whole.
 
 ## Known issues
 
-Every feature of both blocks is built. The known issues of the network are
-listed in `doc/verification.rst` and those of the wavelength-lock controller
-in `doc/wlock_verification.rst`, each in section Known Issues. The main ones
-are these:
+Every feature of the three blocks is built. The known issues of the network
+are listed in `doc/verification.rst`, those of the wavelength-lock
+controller in `doc/wlock_verification.rst` and those of the safety monitor
+in `doc/lsafe_verification.rst`, each in section Known Issues. The main
+ones are these:
 
-- The long test `wlock_acquire_reset_small` fails the acquisition target
-  as stated: over the reset sweep range, which is the whole code range, the
-  move back to the peak alone takes about 190 updates. The channel locks
-  4.1 updates after it enters LOCKING.
-- The wavelength-lock controller meets the clock in synthesis by +1.0 ps
-  only. Its layout keeps +171.3 ps at WC.
-- Its routed netlist is proved equal with the checker's check for glitches
-  on clocks and resets off.
-- The controller is laid out unit by unit, not whole.
+- A wavelength-lock resonance jump between FWHM/2 and 7/8 FWHM leaves
+  LOCKED by the unlock rule and is pulled back by the servo without a new
+  sweep, so it is not re-acquired. The specification's Jump target states
+  this, and larger jumps re-acquire within `LOSS_COUNT` + 1 updates.
+- The wavelength-lock controller meets the clock in synthesis by +22.3 ps.
+  Its layout keeps +229.5 ps at WC.
+- The routed netlists of the wavelength-lock controller and the safety
+  monitor are proved equal with the checker's check for glitches on clocks
+  and resets off, and the safety monitor's crossings between its two clocks
+  are not checked by the proof.
+- The safety monitor's model predicts no cycle for the CLOCK and REF_CLOCK
+  watches. Its clock tests check the specification's bounds instead, and
+  asynchronous edges closer than 15 % of a period to a clock edge are not
+  run.
+- The controller is laid out unit by unit, not whole, and of the network
+  only the ring controller was laid out again on this release's RTL.
 - `make coverage` leaves out tests that add no point and a few long ones,
   each named with its reason in `dv/coverage/left_out.txt`. All of them run
   in `make test`.
+- The mutant draw and coverage scripts are still 388 and 462 lines long.
