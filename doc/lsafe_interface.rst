@@ -145,7 +145,7 @@ below. A read that ends with an error returns zero.
 #. A write to a laser's limits or ``CONFIG`` while the laser is STARTING or
    ON, or of ``CONFIG`` with ``SCOPE`` 3.
 #. A ``COMMAND`` write with a code that is not in the command table, or with
-   a refused command (section Commands).
+   a refused command (section Commands), and a refused CLEAR_GLOBAL.
 
 Unused bits read as zero and writes to them are ignored. Limit bits at and
 above ``AdcW`` are ignored on writes and read as zero.
@@ -272,6 +272,7 @@ At every ``clk_i`` edge the next state of a laser is decided in this order.
    at the same edge clears the older causes only, so the laser stays in FAULT
    with the new ones.
 #. Otherwise an accepted command of the laser at this edge takes effect.
+   A command that has no effect in the laser's state does not count here.
 #. Otherwise, at a tick edge, a STARTING laser whose settle count is zero
    enters ON.
 
@@ -331,7 +332,7 @@ Bit   Cause           Latches at an edge where
 ====  ==============  =========================================================================================
 
 A POWER sample above ``POWER_WARN`` of a laser that is STARTING or ON sets
-its WARN event and increments ``WARN_COUNT``, with no change of state.
+its WARN event and increments ``WARN_COUNT``, with no change of state. The warning latches even when the same sample latches OVER_POWER.
 
 A run counts consecutive samples of one laser and one kind, so a sample of
 the other kind, or of another laser, neither breaks nor extends it. A sample
@@ -411,7 +412,8 @@ both clocks run. The reset values hold at every allowed ratio.
 Timers
 ------
 
-A shared prescaler gives a tick every ``TickCycles`` ``clk_i`` cycles. An
+A shared prescaler gives a tick every ``TickCycles`` ``clk_i`` cycles,
+counted from the first cycle out of reset, as the sample timeout period is. An
 accepted ENABLE loads the laser's settle count with ``SETTLE``. At every tick
 edge a STARTING laser with a count of zero enters ON and one with a higher
 count decrements it, so STARTING lasts no less than ``SETTLE`` ticks and at
@@ -438,11 +440,12 @@ edge that ends cycle t.
 =====  ===============================================================================================
 Edge   Action
 =====  ===============================================================================================
-1      sample captured. A sample of a laser at or above ``NumLasers`` is dropped and counted, and one
-       with the error flag is counted and goes no further
+1      sample captured. A sample of a laser at or above ``NumLasers`` is dropped and counted as
+       dropped, even with the error flag. One with the error flag is counted and goes no further
 2      the laser's four limits, as stored in the cycle after the port cycle, are registered
-3      compares against the limits, runs updated, last sample of its kind stored. The under-power
-       run counts the sample only if the laser is ON in the cycle before this edge
+3      compares against the limits, runs updated against ``TRIP_COUNT`` and ``LOW_COUNT`` as held in
+       the cycle before this edge, last sample of its kind stored. The under-power run counts the
+       sample only if the laser is ON in the cycle before this edge
 4      causes latch in the laser control, using the laser's state in the cycle before this edge, and
        the enable register is cleared, so ``laser_en_o`` falls at this edge. The WARN event decision
        and the seen flag use the same cycle

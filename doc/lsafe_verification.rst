@@ -71,8 +71,9 @@ running, and checks the bounds of the specification itself (Marengo-PSN
 Laser-Array Safety Monitor Specification, sections Resets, Global Faults
 and Targets).
 
-Where the specification leaves a case open, the model takes the readings
-below.
+The model follows the readings below, which the specification now states
+(sections States, Access, Causes, Timers, Sample Pipeline and Timing, and
+Events, Record and Interrupt).
 
 #. A command that has no effect in the laser's state (ENABLE in STARTING or
    ON, DISABLE in OFF or FAULT, CLEAR outside FAULT) leaves a tick at the
@@ -282,11 +283,9 @@ reason.
      - ``lsafe_all_causes`` joins seven causes at one edge. OVER_CURRENT
        would need a second sample at that edge, and UNDER_POWER latches
        only where no other cause does, so neither is placed there.
-   * - Readings of open cases
-     - The model's readings of section 2 are its own. Where a test reaches
-       them the RTL agrees, but the specification should state them. A
-       sample both out of range and error-flagged is never driven, because
-       the specification does not say which counter it enters.
+   * - Sample both out of range and error-flagged
+     - The specification counts such a sample as dropped, but no test
+       drives one.
    * - Watch counts at their largest value
      - No test stops a clock for as long as the clock monitor's watch
        counts need to reach their largest value, so the two branches that
