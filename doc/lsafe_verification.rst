@@ -242,7 +242,10 @@ The figures were measured by ``make coverage TESTS='...'`` naming the 37
 tests of the default top in ``dv/tests.list`` other than ``lsafe_random_2``
 and ``lsafe_random_3``. The two branches that hold the watch counts of the
 clock monitor at their largest value are not reached, nor is one default arm
-of the register block. All 45 cover points of the block (``c_lsafe_``) were
+of the register block. The ``make coverage`` of this revision's CI run,
+with every CI test of the project, gave the same unit figures, 426 of 427
+lines (99.8 %) and 198 of 200 branches (99.0 %) for the block with the
+catcher wrapper. All 45 cover points of the block (``c_lsafe_``) were
 hit by the top-level tests, and every one of them by the default top alone,
 so none is waived. ``c_lsafe_err_laser`` is hit at 16 lasers and at one
 laser. It cannot be hit at 64 lasers, where no laser window lies at or above

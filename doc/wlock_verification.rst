@@ -230,12 +230,12 @@ File                              Lines                 Branches
 ``mpsn_wlock_regs.sv``            206 / 210 (98.1 %)    60 / 62 (96.8 %)
 ``mpsn_wlock_status.sv``          11 / 11 (100 %)       8 / 8 (100 %)
 ``mpsn_wlock_sched.sv``           143 / 143 (100 %)     69 / 70 (98.6 %)
-``mpsn_wlock_dac.sv``             27 / 27 (100 %)       12 / 12 (100 %)
-``mpsn_wlock_engine.sv``          146 / 146 (100 %)     48 / 48 (100 %)
+``mpsn_wlock_dac.sv``             46 / 46 (100 %)       18 / 18 (100 %)
+``mpsn_wlock_engine.sv``          152 / 152 (100 %)     50 / 50 (100 %)
 ``mpsn_wlock_demod.sv``           13 / 13 (100 %)       22 / 24 (91.7 %)
-``mpsn_wlock_servo.sv``           33 / 33 (100 %)       14 / 14 (100 %)
-``mpsn_wlock_mode.sv``            137 / 144 (95.1 %)    83 / 86 (96.5 %)
-Total                             716 / 727 (98.5 %)    316 / 324 (97.5 %)
+``mpsn_wlock_servo.sv``           64 / 64 (100 %)       14 / 14 (100 %)
+``mpsn_wlock_mode.sv``            138 / 145 (95.2 %)    83 / 86 (96.5 %)
+Total                             773 / 784 (98.6 %)    324 / 332 (97.6 %)
 ================================  ====================  ====================
 
 The cover points are concurrent cover properties in four bind files,
