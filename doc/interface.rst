@@ -800,7 +800,7 @@ themselves.
 ======  ===================  ======  ===========  =======================================================================================================
 Offset  Name                 Access  Reset        Fields
 ======  ===================  ======  ===========  =======================================================================================================
-0x000   ``ID``               RO      0x4D50_0102  [31:16] block 0x4D50, [15:8] major release 1, [7:0] minor release 2
+0x000   ``ID``               RO      0x4D50_0103  [31:16] block 0x4D50, [15:8] major release 1, [7:0] minor release 3
 0x004   ``BUILD``            RO      see fields   [0] TAP, [1] sequencer, [2] broadcast, [7:4] rings 4, [15:8] tags 16
 0x008   ``RING_CTRL``        RW1S    0            [3:0] resynchronize ring r
 0x010   ``DESC_OP``          RW      0            [2:0] op, [5:4] ring, [13:8] node or group, [22:16] acknowledgements expected

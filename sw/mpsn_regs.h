@@ -73,7 +73,7 @@
  * Reset values
  * =========================================================================== */
 
-#define MPSN_ID_VALUE              0x4D500102u
+#define MPSN_ID_VALUE              0x4D500103u
 #define MPSN_ATTEMPT_TIME_RESET    0x00001000u
 #define MPSN_RETRY_LIMIT_RESET     3u
 #define MPSN_QUARANTINE_TIME_RESET 0x00001000u

@@ -267,7 +267,7 @@ package mpsn_ref_pkg;
 
     function logic [31:0] csr_read(int offset);
       if (offset == 12'h000) begin
-        return 32'h4D50_0102;
+        return 32'h4D50_0103;
       end
       if (csr_is_rw(offset)) begin
         return csr_value[offset];

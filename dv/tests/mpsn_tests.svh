@@ -57,7 +57,7 @@ task automatic wait_rings_sync(int limit, bit [3:0] rings = 4'hF);
 endtask
 
 task automatic init_controller();
-  env.csr_expect(RegId, 32'h4D50_0102);
+  env.csr_expect(RegId, 32'h4D50_0103);
   env.csr_write(RegNodeCount, {8'(Nodes3), 8'(Nodes2), 8'(Nodes1), 8'(Nodes0)});
   wait_rings_sync(40000);
 endtask
@@ -178,7 +178,7 @@ task automatic test_directed();
                                 RegIrqMask};
 
   // Reset values, before anything is written
-  env.csr_expect(RegId, 32'h4D50_0102);
+  env.csr_expect(RegId, 32'h4D50_0103);
   foreach (offsets[i]) begin
     env.csr_check(offsets[i]);
   end
@@ -817,7 +817,7 @@ task automatic test_reset_core();
 
   // Access in the first cycle after release
   env.csr_read(RegId, value);
-  if (value != 32'h4D50_0102) begin
+  if (value != 32'h4D50_0103) begin
     tb_error($sformatf("first read after core reset returned %08h", value));
   end
   tb_note($sformatf("first transfer after core reset waited %0d states at most",

@@ -5,7 +5,7 @@
 // ID and BUILD fields of the interface specification
 localparam logic [15:0] SpecBlock      = 16'h4D50;
 localparam logic [7:0]  SpecMajor      = 8'd1;
-localparam logic [7:0]  SpecMinor      = 8'd2;
+localparam logic [7:0]  SpecMinor      = 8'd3;
 localparam logic [3:0]  SpecRings      = 4'd4;
 localparam logic [7:0]  SpecTags       = 8'd16;
 localparam logic [31:0] SpecBuildMask  = 32'h0000_FFF7;

@@ -74,7 +74,7 @@ package mpsn_host_pkg;
   // Fixed values and reset values
   // ===========================================================================
 
-  localparam word_t IdValue = 32'h4D50_0102;
+  localparam word_t IdValue = 32'h4D50_0103;
   localparam logic [TimeW-1:0] AttemptTimeDefault = 24'h00_1000;
   localparam logic [3:0] RetryLimitDefault = 4'd3;
   localparam logic [TimeW-1:0] QuarantineDefault = 24'h00_1000;

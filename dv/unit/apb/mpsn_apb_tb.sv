@@ -734,7 +734,7 @@ module mpsn_apb_tb;
   endfunction
 
   task automatic check_reset_values();
-    csr_check(AdrId, 32'h4D50_0102, "ID");
+    csr_check(AdrId, 32'h4D50_0103, "ID");
     csr_check(AdrBuild, build_value(), "BUILD");
     csr_check(AdrRingCtrl, 32'h0, "RING_CTRL");
     csr_check(AdrTicket, 32'h0, "TICKET");
@@ -798,7 +798,7 @@ module mpsn_apb_tb;
     reg_write(AdrBuild, 32'hFFFF_FFFF);
     reg_write(AdrTicket, 32'hFF);
     reg_write(AdrCplLevel, 32'hFFFF);
-    csr_check(AdrId, 32'h4D50_0102, "ID after write");
+    csr_check(AdrId, 32'h4D50_0103, "ID after write");
     csr_check(AdrBuild, build_value(), "BUILD after write");
     csr_check(AdrTicket, word_t'(model_ticket & 32'hFF), "TICKET after write");
 
