@@ -135,7 +135,7 @@ The global registers are listed below. W1C bits are cleared by writing one.
 ======  ===================  ====  ============  =============================================================
 Offset  Name                 Type  Reset         Fields
 ======  ===================  ====  ============  =============================================================
-0x000   ``ID``               RO    0x574C_0102   [31:16] block 0x574C, [15:8] major release, [7:0] minor release
+0x000   ``ID``               RO    0x574C_0103   [31:16] block 0x574C, [15:8] major release, [7:0] minor release
 0x004   ``PARAMS``           RO    build         [6:0] ``NumChannels``, [12:8] ``AdcW``
 0x008   ``CTRL``             RW    0             [0] ``RUN``, the frame runs
 0x00C   ``SLOT_CYCLES``      RW    16            [15:0] cycles per slot, a write below 16 stores 16

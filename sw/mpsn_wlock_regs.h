@@ -30,7 +30,7 @@
 #define WLOCK_SKIP_PORT               0x054u
 #define WLOCK_DISCARDED               0x058u
 
-#define WLOCK_ID_VALUE                0x574C0102u
+#define WLOCK_ID_VALUE                0x574C0103u
 #define WLOCK_ID_BLOCK(v)             (((v) >> 16) & 0xFFFFu)
 #define WLOCK_ID_MAJOR(v)             (((v) >> 8) & 0xFFu)
 #define WLOCK_ID_MINOR(v)             ((v) & 0xFFu)

@@ -52,7 +52,7 @@ package mpsn_wlock_pkg;
 
   localparam logic [15:0] BlockId      = 16'h574C;
   localparam logic [7:0]  ReleaseMajor = 8'd1;
-  localparam logic [7:0]  ReleaseMinor = 8'd2;
+  localparam logic [7:0]  ReleaseMinor = 8'd3;
 
   // ===========================================================================
   // Global register map, byte addresses

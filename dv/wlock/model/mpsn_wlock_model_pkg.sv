@@ -1284,7 +1284,7 @@ package mpsn_wlock_model_pkg;
         return;
       end
       case (addr)
-        AddrId:           value = 32'h574C_0102;
+        AddrId:           value = 32'h574C_0103;
         AddrParams:       value = {19'd0, 5'(adc_width), 1'b0, 7'(num_channels)};
         AddrCtrl:         value = {31'd0, run};
         AddrSlotCycles:   value = slot_cycles;

@@ -6,7 +6,7 @@
 // Register map of the specification
 // =============================================================================
 
-localparam logic [DataW-1:0] IdValue = 32'h574C_0102;
+localparam logic [DataW-1:0] IdValue = 32'h574C_0103;
 
 // Profile registers in offset order, reset values and writable bits
 localparam logic [DataW-1:0] ProfileReset [9] = '{
