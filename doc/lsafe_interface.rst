@@ -173,7 +173,7 @@ The global registers are listed below. W1C bits are cleared by writing one.
 ======  ====================  ====  ============  =============================================================
 Offset  Name                  Type  Reset         Fields
 ======  ====================  ====  ============  =============================================================
-0x000   ``ID``                RO    0x4C53_0102   [31:16] block 0x4C53, [15:8] major release, [7:0] minor release
+0x000   ``ID``                RO    0x4C53_0103   [31:16] block 0x4C53, [15:8] major release, [7:0] minor release
 0x004   ``PARAMS``            RO    build         [6:0] ``NumLasers``, [12:8] ``AdcW``
 0x008   ``LOCK``              RW    0             [0] lock open, written as in section Key Lock
 0x00C   ``TRIP_COUNT``        RW    1             [7:0] consecutive samples for OVER_POWER and OVER_CURRENT

@@ -36,7 +36,7 @@
 #define LSAFE_ERROR_COUNT             0x078u
 #define LSAFE_DROP_COUNT              0x07Cu
 
-#define LSAFE_ID_VALUE                0x4C530102u
+#define LSAFE_ID_VALUE                0x4C530103u
 #define LSAFE_ID_BLOCK(v)             (((v) >> 16) & 0xFFFFu)
 #define LSAFE_ID_MAJOR(v)             (((v) >> 8) & 0xFFu)
 #define LSAFE_ID_MINOR(v)             ((v) & 0xFFu)

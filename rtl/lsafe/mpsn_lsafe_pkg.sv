@@ -41,7 +41,7 @@ package mpsn_lsafe_pkg;
 
   localparam logic [15:0] BlockId      = 16'h4C53;
   localparam logic [7:0]  ReleaseMajor = 8'd1;
-  localparam logic [7:0]  ReleaseMinor = 8'd2;
+  localparam logic [7:0]  ReleaseMinor = 8'd3;
   localparam word_t       KeyValue     = 32'h5AFE_4C53;
 
   // ===========================================================================

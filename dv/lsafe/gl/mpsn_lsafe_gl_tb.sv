@@ -35,7 +35,7 @@ module mpsn_lsafe_gl_tb;
   localparam logic [11:0] SamplesOffset    = 12'h18;
   localparam logic [11:0] CommandOffset    = 12'h1C;
 
-  localparam logic [31:0] IdValue   = 32'h4C53_0102;
+  localparam logic [31:0] IdValue   = 32'h4C53_0103;
   localparam logic [31:0] LockKey   = 32'h5AFE_4C53;
   localparam logic [31:0] CmdEnable = 32'd1;
 

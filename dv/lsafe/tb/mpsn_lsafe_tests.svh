@@ -68,7 +68,7 @@ task automatic test_regs();
   @(posedge clk_i);
 
   // Reset values
-  read_expect(AddrId, 32'h4C53_0102, '1, "ID");
+  read_expect(AddrId, 32'h4C53_0103, '1, "ID");
   read_expect(AddrParams, DataW'(NumLasers) | (DataW'(AdcW) << 8), '1, "PARAMS");
   read_expect(AddrLock, 0, '1, "LOCK");
   read_expect(AddrTripCount, 1, '1, "TRIP_COUNT");

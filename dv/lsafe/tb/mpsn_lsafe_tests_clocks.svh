@@ -155,10 +155,10 @@ task automatic test_reset_mid();
     // First access in the first cycle out of reset, or with its setup
     // phase in the last cycle of reset
     if (round % 2 == 0) begin
-      read_expect(AddrId, 32'h4C53_0102, '1, "ID after the access through reset");
+      read_expect(AddrId, 32'h4C53_0103, '1, "ID after the access through reset");
     end else if (round % 4 == 1) begin
       apb_access(1'b0, AddrId, '0, 4'h0, data, error, r + 3);
-      expect_true(data == 32'h4C53_0102 && !error, "ID read in the first cycle after reset");
+      expect_true(data == 32'h4C53_0103 && !error, "ID read in the first cycle after reset");
     end else begin
       apb_access(1'b0, AddrTripCount, '0, 4'h0, data, error, r + 2);
       expect_true(data == 1 && !error, "TRIP_COUNT read with its setup phase in reset");
