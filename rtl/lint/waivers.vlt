@@ -22,6 +22,10 @@ lint_off -rule UNUSEDPARAM -file "*/mpsn_pkg.sv"
 // only its own part of it.
 lint_off -rule UNUSEDPARAM -file "*/mpsn_wlock_pkg.sv"
 
+// The converter sequencer package holds the register map and the sizes of
+// every unit, and each unit uses only its own part of them.
+lint_off -rule UNUSEDPARAM -file "*/mpsn_adcseq_pkg.sv"
+
 // A catcher's set input is an asynchronous set alone in the design. Only the
 // assertion that the set holds the catcher samples it at clock edges, which
 // the linter counts as a synchronous use.
