@@ -49,6 +49,10 @@ $(call build, mpsn_wlock_macros,    rtl/mpsn_wlock.f $(MODELS), mpsn_wlock, , MP
 $(call build, mpsn_lsafe,           rtl/mpsn_lsafe.f,    mpsn_lsafe)
 $(call build, mpsn_lsafe_n1,        rtl/mpsn_lsafe.f,    mpsn_lsafe,         NumLasers=1)
 $(call build, mpsn_lsafe_n64,       rtl/mpsn_lsafe.f,    mpsn_lsafe,         NumLasers=64 AdcW=16)
+$(call build, mpsn_adcseq,          rtl/mpsn_adcseq.f,   mpsn_adcseq)
+$(call build, mpsn_adcseq_small,    rtl/mpsn_adcseq.f,   mpsn_adcseq,        NumConv=1 NumChannels=1 NumLasers=1 LockDepth=2)
+$(call build, mpsn_adcseq_large,    rtl/mpsn_adcseq.f,   mpsn_adcseq,        NumConv=8 NumChannels=64 NumLasers=64 AdcW=16 MuxW=6)
+$(call build, mpsn_adcseq_macros,   rtl/mpsn_adcseq.f $(MODELS), mpsn_adcseq, , MPSN_ASAP7_MACROS)
 
 # Black boxes of the elaboration check, with the macros only where used
 CLOCK_GATE := mpsn_clock_gate
