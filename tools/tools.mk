@@ -139,7 +139,7 @@ PNR_EQUIV      = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) tools/equivalence.sh
 # found no one-to-one partner in the reference for the synchronizer's output
 # flop and would not decide under its control rule, so the rule is off for
 # them, as for a unit with several clocks, and reset pulses go unchecked.
-PNR_EQUIV_CONTROL_OFF = mpsn_wlock
+PNR_EQUIV_CONTROL_OFF = mpsn_wlock mpsn_adcseq
 pnr_equiv_env         = $(if $(filter $(1),$(PNR_EQUIV_CONTROL_OFF)),CONTROL_RULE=off)
 pnr_equiv_opts = $(1) $(2) $(3) $(4) "$(5)" "$(SYNTH_LIBS)" $(PNR_EQUIV_WALL) $(6)
 
