@@ -36,12 +36,16 @@ elab_opts  = $(addprefix -f ,$(BUILD_LISTS_$(1))) --top $(BUILD_TOP_$(1)) \
 
 # The runner fills in the fields in braces. Every run starts the DUT from a
 # random two-state value drawn from the test seed, with assertions on.
-POPPY     ?= poppy
-SIM        = $(POPPY) sim
-SIM_FLAGS  = -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps \
-             --two-state=random:{seed} {dut_opts} {plusargs}
-SIM_DUT    = --two-state-module {dut}
-SIM_FAIL   = ^(ERROR|FATAL):
+# The first $error ends the run, so a failed check of the testbench or a
+# failed assertion of the RTL stops the test within seconds rather than
+# letting it run on to its watchdog. SIM_ERRORS can be raised to see more.
+POPPY      ?= poppy
+SIM_ERRORS ?= 1
+SIM         = $(POPPY) sim
+SIM_FLAGS   = -f {filelist} --top {top} --seed {seed} --timescale 1ns/1ps \
+              --two-state=random:{seed} --stop-after-errors $(SIM_ERRORS) {dut_opts} {plusargs}
+SIM_DUT     = --two-state-module {dut}
+SIM_FAIL    = ^(ERROR|FATAL):
 
 # =============================================================================
 # Coverage
@@ -50,7 +54,8 @@ SIM_FAIL   = ^(ERROR|FATAL):
 # The coverage script fills in the fields in braces. Every variable starts
 # from a random value drawn from the test seed ({reset} is 2), or from zero
 # in a rerun ({reset} is 0). The C++ is compiled without optimization, which
-# builds the large testbenches several times faster.
+# builds the large testbenches several times faster. The first $error ends
+# the run, as in the simulator.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_BUILD    = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
                --x-assign unique --x-initial unique --timescale 1ns/1ps \
@@ -58,7 +63,7 @@ COV_BUILD    = $(VERILATOR) --binary --timing --assert --coverage-line --coverag
                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                --top-module {top} -f {filelist} -Mdir {obj} -o sim -j {threads}
 COV_RUN      = {binary} +verilator+seed+{seed} +verilator+rand+reset+{reset} \
-               +verilator+coverage+file+{data} {plusargs}
+               +verilator+error+limit+1 +verilator+coverage+file+{data} {plusargs}
 COV_MERGE    = $(VERILATOR_COVERAGE) --write {merged} {inputs}
 COV_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {folder} --annotate-min 1 {merged}
 
@@ -146,7 +151,7 @@ pnr_equiv_opts = $(1) $(2) $(3) $(4) "$(5)" "$(SYNTH_LIBS)" $(PNR_EQUIV_WALL) $(
 # Gate-level simulation from unknown state: four states, no timing checks,
 # and the cell models of the asap7 platform.
 ASAP7_CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_SIM            = $(POPPY) sim -nospecify --timescale 1ns/1ps
+GL_SIM            = $(POPPY) sim -nospecify --timescale 1ns/1ps --stop-after-errors $(SIM_ERRORS)
 gl_sim_opts       = -f $(1) $(2) $(addprefix -v ,$(wildcard $(ASAP7_CELL_MODELS)/*_RVT_*.v) \
                     $(ASAP7_CELL_MODELS)/empty.v) --top $(3) --seed $(4)
 GL_FAIL           = ^(ERROR|FATAL):
