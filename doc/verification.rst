@@ -17,11 +17,14 @@ RTL. Every testbench computes HEC, CRC-16 and scrambling with functions of
 its own, checked against the worked vectors of the specification.
 
 Every test runs in the simulator with assertions on, from a random two-state
-start of the design, with a fixed seed and a cycle watchdog, and prints
-``TEST PASSED`` or ``TEST FAILED``. A run that ends without that line, with
-an error line or with a failed assertion fails. ``make test`` runs every test
-of class ``ci`` in ``dv/tests.list`` and closes with the line
-``N passed, N failed``. ``make test-long`` runs the long tests.
+start of the design, with a fixed seed and a cycle watchdog, and a test that
+passes prints ``TEST PASSED``. Every failed check of a testbench is reported
+with ``$error``, as a failed assertion of the RTL is, and the simulator ends
+the run at the first one, so a failing test stops within seconds of its
+fault. A run that ends without ``TEST PASSED``, with an error line or with
+``TEST FAILED`` fails. ``make test`` runs every test of class ``ci`` in
+``dv/tests.list`` and closes with the line ``N passed, N failed``.
+``make test-long`` runs the long tests.
 
 Testbenches
 ===========

@@ -56,7 +56,7 @@ package mpsn_tb_pkg;
 
   function automatic void tb_error(string msg);
     error_count++;
-    $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endfunction
 
   function automatic void tb_note(string msg);

@@ -12,7 +12,7 @@ module mpsn_pkt_vectors_tb;
   task automatic expect_pkt(string name, pkt_bits_t got, pkt_bits_t want);
     if (got !== want) begin
       failures++;
-      $display("ERROR   %s: built %032h, vector %032h", name, got, want);
+      $error("%s: built %032h, vector %032h", name, got, want);
     end else begin
       $display("NOTE    %s matches", name);
     end
@@ -26,8 +26,8 @@ module mpsn_pkt_vectors_tb;
     tb_parse(p, hdr, plain, hec_ok, crc_ok);
     if (!hec_ok || !crc_ok || plain !== want_plain) begin
       failures++;
-      $display("ERROR   %s: parse hec %0d crc %0d plain %016h, want %016h", name, hec_ok,
-               crc_ok, plain, want_plain);
+      $error("%s: parse hec %0d crc %0d plain %016h, want %016h", name, hec_ok,
+             crc_ok, plain, want_plain);
     end
   endtask
 
@@ -68,7 +68,7 @@ module mpsn_pkt_vectors_tb;
     built = tb_build(h, 64'h0);
     if ((tb_hec(h) ^ tb_hec(h ^ 40'hC0_0000_0000)) !== 8'h5F) begin
       failures++;
-      $display("ERROR   kind change HEC offset is not 5F");
+      $error("kind change HEC offset is not 5F");
     end
 
     // Only phase 0 of an idle stream holds a good header
@@ -83,13 +83,13 @@ module mpsn_pkt_vectors_tb;
           good++;
           if (ph != 0) begin
             failures++;
-            $display("ERROR   idle stream has a good header at phase %0d", ph);
+            $error("idle stream has a good header at phase %0d", ph);
           end
         end
       end
       if (good != 1) begin
         failures++;
-        $display("ERROR   idle stream phase 0 header not good");
+        $error("idle stream phase 0 header not good");
       end
     end
 
@@ -105,7 +105,7 @@ module mpsn_pkt_vectors_tb;
           || scramble_key(seed) !== tb_key(seed)
           || crc16_payload(seed, pay) !== tb_crc16_pay(seed, pay)) begin
         failures++;
-        $display("ERROR   package functions differ on header %010h", hd);
+        $error("package functions differ on header %010h", hd);
         break;
       end
     end

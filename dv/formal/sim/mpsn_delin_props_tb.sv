@@ -140,6 +140,14 @@ module mpsn_delin_props_tb;
     end
   end
 
+  // Cycle watchdog, beyond a run in which every packet had the longest burst
+  initial begin
+    repeat (Segments * PacketsPerSegment * 250) @(posedge clk);
+    $display("watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
   task automatic send(byte_t value);
     @(negedge clk);
     data = value;

@@ -68,7 +68,7 @@ module mpsn_node_insert_drops_tb;
   task automatic check(bit condition, string what);
     if (!condition) begin
       errors++;
-      $display("ERROR: cycle %0d: %s", cycle, what);
+      $error("cycle %0d: %s", cycle, what);
     end
   endtask
 

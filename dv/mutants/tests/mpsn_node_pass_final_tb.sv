@@ -107,7 +107,7 @@ module mpsn_node_pass_final_tb;
   task automatic check(bit condition, string what);
     if (!condition) begin
       errors++;
-      $display("ERROR: cycle %0d: %s", cycle, what);
+      $error("cycle %0d: %s", cycle, what);
     end
   endtask
 

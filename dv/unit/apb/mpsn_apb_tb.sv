@@ -213,7 +213,7 @@ module mpsn_apb_tb;
 
   task automatic fail(string msg);
     errors++;
-    $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endtask
 
   always @(posedge clk) begin

@@ -117,7 +117,7 @@ module mpsn_node_bridge_tb;
 
   function automatic void fail(string msg);
     errors++;
-    $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endfunction
 
   // ===========================================================================

@@ -114,7 +114,7 @@ module tb_mpsn_cdc_handshake_harness #(
 
   function automatic void fail(string text);
     errors++;
-    $display("[%0t] %s: %s", $time, Name, text);
+    $error("[%0t] %s: %s", $time, Name, text);
   endfunction
 
   // ===========================================================================

@@ -57,7 +57,7 @@ module tb_mpsn_fifo_harness #(
 
   function automatic void fail(string text);
     errors++;
-    $display("[%0t] fifo depth %0d: %s", $time, Depth, text);
+    $error("[%0t] fifo depth %0d: %s", $time, Depth, text);
   endfunction
 
   always @(posedge clk_i) begin

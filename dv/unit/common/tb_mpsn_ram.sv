@@ -67,7 +67,7 @@ module tb_mpsn_ram_harness #(
 
   function automatic void fail(string text);
     errors++;
-    $display("[%0t] ram %0dx%0d%s: %s", $time, Depth, Width, TwoPort ? " 1r1w" : "", text);
+    $error("[%0t] ram %0dx%0d%s: %s", $time, Depth, Width, TwoPort ? " 1r1w" : "", text);
   endfunction
 
   // Read data holds from the cycle after a read until the next read

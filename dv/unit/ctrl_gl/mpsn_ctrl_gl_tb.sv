@@ -26,7 +26,7 @@ module mpsn_ctrl_gl_tb;
   initial begin
     #0;
     if (!$isunknown({u_tb.ring_tx, u_tb.tdo, u_tb.tdo_en})) begin
-      $display("ERROR: control outputs known before reset, so the netlist did not start at X");
+      $error("control outputs known before reset, so the netlist did not start at X");
     end
   end
 
@@ -43,9 +43,9 @@ module mpsn_ctrl_gl_tb;
                       u_tb.tdo_en})) begin
         unknown++;
         if (unknown <= ReportLimit) begin
-          $display("ERROR: %0t: control output unknown: pready %b pslverr %b irq %b tdo %b tdo_en %b ring_tx %h",
-                   $time, u_tb.apb_if.pready, u_tb.apb_if.pslverr, u_tb.irq, u_tb.tdo,
-                   u_tb.tdo_en, u_tb.ring_tx);
+          $error("%0t: control output unknown: pready %b pslverr %b irq %b tdo %b tdo_en %b ring_tx %h",
+                 $time, u_tb.apb_if.pready, u_tb.apb_if.pslverr, u_tb.irq, u_tb.tdo, u_tb.tdo_en,
+                 u_tb.ring_tx);
         end
       end
     end
@@ -55,7 +55,7 @@ module mpsn_ctrl_gl_tb;
     $display("NOTE    control outputs checked on %0d cycles after reset, unknown on %0d", checked,
              unknown);
     if (checked == 0) begin
-      $display("ERROR: no cycle after reset was checked");
+      $error("no cycle after reset was checked");
     end
   end
 

@@ -53,7 +53,7 @@ module mpsn_delin_tb;
 
   task automatic fail(string msg);
     errors++;
-    $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endtask
 
   // ===========================================================================

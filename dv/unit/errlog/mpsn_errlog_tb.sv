@@ -139,7 +139,7 @@ module mpsn_errlog_tb;
 
   function automatic void fail(string text);
     errors++;
-    $display("ERROR   [cycle %0d] %s", cycle, text);
+    $error("[cycle %0d] %s", cycle, text);
   endfunction
 
   function automatic word_t head_image(model_rec_t rec);

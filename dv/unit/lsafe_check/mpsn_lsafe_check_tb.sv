@@ -125,7 +125,7 @@ module mpsn_lsafe_check_tb #(
 
   task automatic fail(string msg);
     errors++;
-    if (errors <= 20) $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endtask
 
   // ===========================================================================

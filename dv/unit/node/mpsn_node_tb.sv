@@ -113,9 +113,7 @@ module mpsn_node_tb;
   task automatic check(bit condition, string what);
     if (!condition) begin
       failures++;
-      if (failures < 40) begin
-        $display("ERROR: cycle %0d: %s", cycle, what);
-      end
+      $error("cycle %0d: %s", cycle, what);
     end
   endtask
 

@@ -81,7 +81,7 @@ module mpsn_node_gl_tb;
   task automatic check(bit condition, string what);
     if (!condition) begin
       failures++;
-      $display("ERROR: cycle %0d: %s", cycle, what);
+      $error("cycle %0d: %s", cycle, what);
     end
   endtask
 

@@ -72,7 +72,7 @@ module mpsn_seq_build_tb;
 
   function automatic void fail(string msg);
     errors++;
-    $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endfunction
 
   always @(posedge clk) begin

@@ -223,7 +223,7 @@ module mpsn_seq_tb;
 
   function automatic void fail(string msg);
     errors++;
-    $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endfunction
 
   always @(posedge clk) begin

@@ -83,7 +83,7 @@ module mpsn_tap_tb;
 
   function automatic void fail(string text);
     errors++;
-    $display("ERROR: %0t: %s", $time, text);
+    $error("%0t: %s", $time, text);
   endfunction
 
   // ===========================================================================

@@ -90,7 +90,7 @@ module mpsn_recovery_tb;
 
   function automatic void fail(string msg);
     errors++;
-    if (errors < 40) $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endfunction
 
   // ===========================================================================

@@ -80,7 +80,7 @@ module mpsn_txrx_tb;
 
   function automatic void fail(string msg);
     errors++;
-    if (errors < 30) $display("ERROR   [%0d] %s", cycle, msg);
+    $error("[%0d] %s", cycle, msg);
   endfunction
 
   // ===========================================================================

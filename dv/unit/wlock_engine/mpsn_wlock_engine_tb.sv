@@ -13,7 +13,6 @@ module mpsn_wlock_engine_tb #(
 
   localparam realtime ClockHalf   = 1.111;
   localparam int      WbStages    = 8;
-  localparam int      MaxReports  = 30;
   localparam int      NumTargets  = 12;
   localparam int      NumCommands = 6;
   localparam int      RingPeak    = 3000;
@@ -100,9 +99,19 @@ module mpsn_wlock_engine_tb #(
 
   function automatic void fail(string msg);
     errors++;
-    if (errors <= MaxReports) $display("ERROR   [%0d] %s", cycle, msg);
-    else if (errors == MaxReports + 1) $display("NOTE    further errors are counted, not printed");
+    $error("[%0d] %s", cycle, msg);
   endfunction
+
+  // Cycle watchdog
+  longint watchdog;
+
+  initial begin
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 1_000_000;
+    wait (cycle >= watchdog);
+    fail($sformatf("watchdog expired after %0d cycles", watchdog));
+    $display("TEST FAILED");
+    $finish;
+  end
 
   // ===========================================================================
   // Model state
@@ -643,6 +652,7 @@ module mpsn_wlock_engine_tb #(
     endcase
 
     cycles(40);
+    $display("INFO    %0d cycles", cycle);
     $display("INFO    %0d operations, %0d write-backs, %0d code writes, %0d window reads", n_ops,
              n_wb, n_code_writes, n_reads);
     $display("INFO    %0d update ends, %0d sweep ends, %0d grants released at once",
