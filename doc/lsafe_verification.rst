@@ -140,6 +140,10 @@ Tests                                           Check
 ``lsafe_counters``                              65,536 error-flagged samples, out-of-range samples, warnings and
                                                 entries into FAULT, one every one or two cycles, each counter
                                                 to 0xFFFF, and a clearing write meeting an increment
+``lsafe_drop_error``, ``_single``               samples both out of range and error-flagged, back to back with
+                                                samples that are only one of the two, over every laser number
+                                                from ``NumLasers`` to 63 while laser 0 is ON, then
+                                                ``DROP_COUNT`` and ``ERROR_COUNT`` read against the model
 ``lsafe_events``, ``lsafe_first``               events and interrupt, clearing writes around a new event, the
                                                 record's ranking within an edge and its capture at a clear
 ``lsafe_timeout``                               the sample timeout with POWER, CURRENT and error-flagged
@@ -286,9 +290,6 @@ reason.
      - ``lsafe_all_causes`` joins seven causes at one edge. OVER_CURRENT
        would need a second sample at that edge, and UNDER_POWER latches
        only where no other cause does, so neither is placed there.
-   * - Sample both out of range and error-flagged
-     - The specification counts such a sample as dropped, but no test
-       drives one.
    * - Watch counts at their largest value
      - No test stops a clock for as long as the clock monitor's watch
        counts need to reach their largest value, so the two branches that

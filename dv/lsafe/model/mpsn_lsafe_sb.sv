@@ -112,6 +112,11 @@ module mpsn_lsafe_sb #(
     return model.st.las[k].flip != '0;
   endfunction
 
+  // A register as the model holds it, for a test that checks a read itself
+  function automatic logic [31:0] register_value(logic [11:0] addr);
+    return model.read_value(addr);
+  endfunction
+
   function automatic int unsigned report();
     $display("SUMMARY lsafe scoreboard: %0d cycles, %0d reads, %0d writes, %0d error responses compared, %0d mismatches",
              compared_cycles, compared_reads, compared_writes, compared_errors, errors);

@@ -211,6 +211,7 @@ module mpsn_lsafe_tb #(
       "limits":            test_limits();
       "samples":           test_samples();
       "counters":          test_counters();
+      "drop_error":        test_drop_error();
       "events":            test_events();
       "first":             test_first();
       "timeout":           test_timeout();

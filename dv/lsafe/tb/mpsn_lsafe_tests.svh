@@ -968,6 +968,61 @@ endtask
 
 bit scratch_error;
 
+// Samples both out of range and error-flagged, back to back with samples that
+// are only one of the two. Every laser number at or above NumLasers is used,
+// the multiples of NumLasers among them, at full scale, while laser 0 is ON.
+task automatic test_drop_error();
+  int     both;
+  int     dropped;
+  int     flagged;
+  int     outside;
+  longint start;
+  @(posedge clk_i);
+  setup_block(0);
+  bring_on(laser(0));
+  write_ok(AddrErrorCount, 0);
+  write_ok(AddrDropCount, 0);
+
+  both    = 0;
+  dropped = 0;
+  flagged = 0;
+  outside = NumLasers;
+  @(posedge clk_i);
+  start = cycle + 2;
+  for (int i = 0; i < 2 * (64 - NumLasers); i++) begin
+    case (i % 4)
+      0, 1: begin
+        plan_sample(start + i, outside, i[2] ^ i[0], AdcMax, 1'b1);
+        outside = (outside == 63) ? NumLasers : outside + 1;
+        both++;
+      end
+      2: begin
+        plan_sample(start + i, outside, i[2], AdcMax);
+        outside = (outside == 63) ? NumLasers : outside + 1;
+        dropped++;
+      end
+      default: begin
+        plan_sample(start + i, laser(0), i[2], AdcMax, 1'b1);
+        flagged++;
+      end
+    endcase
+  end
+  while (cycle < start + 2 * (64 - NumLasers) + 4) @(posedge clk_i);
+  expect_state(laser(0), StateOn, "out-of-range and error-flagged samples");
+
+  // Counts of the model, then the block's against them
+  expect_true(!u_sb.suspended, "scoreboard running");
+  expect_true(u_sb.register_value(AddrDropCount) == both + dropped,
+              $sformatf("model DROP_COUNT %0d, %0d samples out of range of which %0d error-flagged",
+                        u_sb.register_value(AddrDropCount), both + dropped, both));
+  expect_true(u_sb.register_value(AddrErrorCount) == flagged,
+              $sformatf("model ERROR_COUNT %0d, %0d error-flagged samples in range",
+                        u_sb.register_value(AddrErrorCount), flagged));
+  read_expect(AddrDropCount, u_sb.register_value(AddrDropCount), '1, "DROP_COUNT");
+  read_expect(AddrErrorCount, u_sb.register_value(AddrErrorCount), '1, "ERROR_COUNT");
+  read_all_registers();
+endtask
+
 // =============================================================================
 // Events, interrupt and the first-fault record
 // =============================================================================

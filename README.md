@@ -200,7 +200,7 @@ reservations.
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
-| Unit and top-level tests of the three blocks | all pass | 274 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 62 of the safety monitor) | `make test` |
+| Unit and top-level tests of the three blocks | all pass | 276 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor) | `make test` |
 | Line and branch coverage of the RTL | 90 % | 98.7 % of lines, 97.6 % of branches of the three blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | all 86 hit | `make coverage` |
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
