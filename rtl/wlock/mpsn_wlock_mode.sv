@@ -603,29 +603,32 @@ module mpsn_wlock_mode
   assign dither_fits      = (ctx_o.st.bias >= ctx_o.st.amp) && (ctx_o.st.bias <= ~ctx_o.st.amp);
 `endif
 
-  `MPSN_ASSERT(StartBaseMatches, valid_i && start_go |-> start_origin == start_base, clk_i, rst_ni)
-  `MPSN_ASSERT(ReleaseFromHolder, valid_i && token_release |-> now.token || tick && grant_i, clk_i,
+  `MPSN_ASSERT(a_start_base_matches, valid_i && start_go |-> start_origin == start_base, clk_i,
                rst_ni)
-  `MPSN_ASSERT(CodeIsWritten, code_valid_o |-> code_o == ctx_o.st.code && ctx_o.st.code_valid,
+  `MPSN_ASSERT(a_release_from_holder, valid_i && token_release |-> now.token || tick && grant_i,
                clk_i, rst_ni)
-  `MPSN_ASSERT(DitherInRange,
+  `MPSN_ASSERT(a_code_is_written, code_valid_o |-> code_o == ctx_o.st.code && ctx_o.st.code_valid,
+               clk_i, rst_ni)
+  `MPSN_ASSERT(a_dither_in_range,
                valid_o && ctx_o.st.mode inside {ModeLocking, ModeLocked} |-> dither_fits, clk_i,
                rst_ni)
-  `MPSN_ASSERT(LockedOnlyInLocked, valid_o |-> locked_o == (ctx_o.st.mode == ModeLocked), clk_i,
+  `MPSN_ASSERT(a_locked_only_in_locked, valid_o |-> locked_o == (ctx_o.st.mode == ModeLocked),
+               clk_i, rst_ni)
+  `MPSN_ASSERT(a_token_on_sweep_path, valid_o && ctx_o.st.token |-> written_on_path, clk_i, rst_ni)
+  `MPSN_ASSERT(a_held_channel_in_hold, valid_o && written_held |-> !written_holdable, clk_i, rst_ni)
+  `MPSN_ASSERT(a_hold_only_while_held, valid_o && ctx_o.st.mode == ModeHold |-> written_held,
+               clk_i, rst_ni)
+  `MPSN_ASSERT(a_unlocked_on_exit, events_o[EvUnlocked] |-> ctx_o.st.mode != ModeLocked, clk_i,
                rst_ni)
-  `MPSN_ASSERT(TokenOnSweepPath, valid_o && ctx_o.st.token |-> written_on_path, clk_i, rst_ni)
-  `MPSN_ASSERT(HeldChannelInHold, valid_o && written_held |-> !written_holdable, clk_i, rst_ni)
-  `MPSN_ASSERT(HoldOnlyWhileHeld, valid_o && ctx_o.st.mode == ModeHold |-> written_held, clk_i,
+  `MPSN_ASSERT(a_fault_event_on_entry, events_o[EvFault] |-> ctx_o.st.mode == ModeFault, clk_i,
                rst_ni)
-  `MPSN_ASSERT(UnlockedOnExit, events_o[EvUnlocked] |-> ctx_o.st.mode != ModeLocked, clk_i, rst_ni)
-  `MPSN_ASSERT(FaultEventOnEntry, events_o[EvFault] |-> ctx_o.st.mode == ModeFault, clk_i, rst_ni)
-  `MPSN_ASSERT(LockedEventOnEntry,
+  `MPSN_ASSERT(a_locked_event_on_entry,
                events_o[EvLocked] |-> ctx_o.st.mode == ModeLocked || events_o[EvFault], clk_i,
                rst_ni)
-  `MPSN_ASSERT(EventsWithValid, !valid_o |-> events_o == '0 && !code_valid_o && !token_release_o,
-               clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(CodeValidKnown, code_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ReleaseKnown, token_release_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_events_with_valid,
+               !valid_o |-> events_o == '0 && !code_valid_o && !token_release_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_valid_known, valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_code_valid_known, code_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_release_known, token_release_o, clk_i, rst_ni)
 
 endmodule

@@ -390,9 +390,9 @@ module mpsn_wlock_servo
 `endif
 
   // Results of an empty window are never stored, so only a usable one is checked
-  `MPSN_ASSERT(IntegInWindow, valid_q[1] && !s2_empty_q |-> integ_inside, clk_i, rst_ni)
-  `MPSN_ASSERT(TargetInWindow, valid_q[2] && !s3_empty_q |-> target_inside, clk_i, rst_ni)
-  `MPSN_ASSERT(StepWithinSlew, valid_q[2] |-> bias_inside, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_integ_in_window, valid_q[1] && !s2_empty_q |-> integ_inside, clk_i, rst_ni)
+  `MPSN_ASSERT(a_target_in_window, valid_q[2] && !s3_empty_q |-> target_inside, clk_i, rst_ni)
+  `MPSN_ASSERT(a_step_within_slew, valid_q[2] |-> bias_inside, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_out_valid_known, out_valid_o, clk_i, rst_ni)
 
 endmodule
