@@ -633,8 +633,12 @@ lookups stale only in the cycle that releases that host's reservations
 0x4D50_0102, 0x574C_0102 and 0x4C53_0102. The results are listed below,
 each with the make target that measured it. The CI figures come from one
 run of ``.ci/run`` on a clean checkout, which took 1,549 s on 8 cores.
-Figures of the network that its 1.2 change cannot move, such as throughput
-and latency, are those of the sections above.
+The throughput and the runs under byte errors and error pairs were run
+again on the 1.2 RTL and gave the figures of section Targets. The protocol
+models were run again as well (``make model``), and every check passed with
+every finding reproduced. Other figures of the network that its 1.2 change
+cannot move, such as the completion latency, are those of the sections
+above.
 
 .. list-table::
    :header-rows: 1

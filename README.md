@@ -187,11 +187,7 @@ flow in `syn/README.rst`.
 
 The figures below were measured by the make target named beside each.
 Targets are those of the requirements. Every figure was measured on the RTL
-of this release, except the throughput, the transactions under errors and
-the protocol models, which were measured on that of release 1.0. Since
-then the network's RTL has changed only in its `ID` value and in how the
-engine marks its node lookups when a host's reset releases that host's
-reservations.
+of this release.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
