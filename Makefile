@@ -66,6 +66,8 @@ SYNTH_RESETS_mpsn_node  := rst_ni inst_rst_ni
 SYNTH_RESETS_mpsn_wlock := rst_ni
 SYNTH_BLOCKS            += mpsn_lsafe
 SYNTH_RESETS_mpsn_lsafe := rst_ni
+SYNTH_BLOCKS             += mpsn_adcseq
+SYNTH_RESETS_mpsn_adcseq := rst_ni
 
 # =============================================================================
 # Targets
@@ -182,7 +184,7 @@ clean:
 PNR_DIR    = $(abspath $(BUILD_DIR))/pnr
 PNR_CONFIG = $(abspath syn/config.mk)
 PNR_UNITS := mpsn_node mpsn_ring_ctrl mpsn_seq mpsn_csr mpsn_error_log mpsn_tap mpsn_apb_slave \
-             mpsn_host_router mpsn_timebase mpsn_wlock mpsn_lsafe
+             mpsn_host_router mpsn_timebase mpsn_wlock mpsn_lsafe mpsn_adcseq
 
 PNR_LIST_mpsn_node   := rtl/mpsn_node.f
 PNR_SDC_mpsn_node    := syn/mpsn_node.sdc
@@ -200,6 +202,10 @@ PNR_LIST_mpsn_lsafe   := rtl/mpsn_lsafe.f
 PNR_SDC_mpsn_lsafe    := syn/mpsn_lsafe.sdc
 PNR_RESETS_mpsn_lsafe := rst_ni
 PNR_CLOCKS_mpsn_lsafe := clk_i ref_clk_i
+
+# The converter sequencer is laid out whole, with its calibration macros
+PNR_LIST_mpsn_adcseq := rtl/mpsn_adcseq.f
+PNR_SDC_mpsn_adcseq  := syn/mpsn_adcseq.sdc
 
 # Controller units take the controller's file list, the unit SDC and one clock
 pnr_list    = $(or $(PNR_LIST_$(1)),rtl/mpsn_ctrl.f)
@@ -219,7 +225,7 @@ PNR_UNIT_TARGETS   := $(addprefix pnr-unit-,$(PNR_UNITS))
 
 # Every unit, the equivalence of each routed netlist and the netlist tests.
 # Run with -k to see every result when one fails.
-pnr: $(PNR_UNIT_TARGETS) pnr-gl-mpsn_node pnr-gl-routed-mpsn_node gl-wlock gl-lsafe
+pnr: $(PNR_UNIT_TARGETS) pnr-gl-mpsn_node pnr-gl-routed-mpsn_node gl-wlock gl-lsafe gl-adcseq
 	@for unit in $(PNR_UNITS); do \
 	  echo "== $$unit"; \
 	  cat $(call pnr_reports,$$unit)/signoff.rpt; \
@@ -349,3 +355,27 @@ gl-lsafe: synth-mpsn_lsafe
 	fi
 	@grep '^NOTE    control outputs' $(GL_LSAFE_LOG)
 	@echo "gl-lsafe: safety monitor netlist test passed"
+
+# =============================================================================
+# Converter sequencer netlist test
+# =============================================================================
+
+# A directed test (dv/adcseq/gl) on the synthesized converter sequencer, from
+# unknown state. It is not part of CI.
+GL_ADCSEQ_DIR   = $(abspath $(BUILD_DIR))/gl/mpsn_adcseq
+GL_ADCSEQ_LOG   = $(GL_ADCSEQ_DIR)/directed.log
+GL_ADCSEQ_KNOWN = ^NOTE    control outputs checked on [1-9][0-9]* cycles after reset, unknown on 0$$
+.PHONY: gl-adcseq
+
+gl-adcseq: synth-mpsn_adcseq
+	mkdir -p $(GL_ADCSEQ_DIR)
+	$(GL_SIM) $(call gl_sim_opts,dv/adcseq/gl/files.f,$(BUILD_DIR)/synth/mpsn_adcseq/mpsn_adcseq.v,mpsn_adcseq_gl_tb,1) \
+	  > $(GL_ADCSEQ_LOG) 2>&1 || { tail -20 $(GL_ADCSEQ_LOG); exit 1; }
+	@if grep -Eq '$(GL_FAIL)' $(GL_ADCSEQ_LOG) || ! grep -q '^TEST PASSED' $(GL_ADCSEQ_LOG) || \
+	    ! grep -q '$(GL_ADCSEQ_KNOWN)' $(GL_ADCSEQ_LOG); then \
+	  tail -20 $(GL_ADCSEQ_LOG); \
+	  echo "gl-adcseq: converter sequencer netlist test failed"; \
+	  exit 1; \
+	fi
+	@grep '^NOTE    control outputs' $(GL_ADCSEQ_LOG)
+	@echo "gl-adcseq: converter sequencer netlist test passed"

@@ -6,7 +6,7 @@
 # its netlist, are given on the command line. The units share one SDC.
 DESIGN_NAME     ?= mpsn_node
 SYN_DIR         := $(dir $(DESIGN_CONFIG))
-OWN_SDC_DESIGNS := mpsn_ctrl mpsn_node mpsn_wlock mpsn_lsafe
+OWN_SDC_DESIGNS := mpsn_ctrl mpsn_node mpsn_wlock mpsn_lsafe mpsn_adcseq
 
 export PLATFORM        = asap7
 export DESIGN_NAME
@@ -27,9 +27,10 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # =============================================================================
 
 # The sequencer list and completion queue and the completion buffer of the
-# APB slave sit in the controller, and the channel contexts in the
-# wavelength-lock controller. The macro models carry one corner, which
-# serves both. The node and the safety monitor hold no macros.
+# APB slave sit in the controller, the channel contexts in the
+# wavelength-lock controller and the calibration table in the converter
+# sequencer. The macro models carry one corner, which serves both. The node
+# and the safety monitor hold no macros.
 ifeq ($(filter mpsn_node mpsn_lsafe,$(DESIGN_NAME)),)
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
                           $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
@@ -70,6 +71,13 @@ endif
 # The wavelength-lock controller places the eight register files of its
 # channel contexts by script along the bottom and top edges
 ifeq ($(DESIGN_NAME),mpsn_wlock)
+export CORE_UTILIZATION    = 30
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)mpsn_wlock_macros.tcl
+endif
+
+# The converter sequencer's calibration table is two register files, placed
+# along the die edges by the wavelength-lock controller's script
+ifeq ($(DESIGN_NAME),mpsn_adcseq)
 export CORE_UTILIZATION    = 30
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)mpsn_wlock_macros.tcl
 endif
