@@ -262,12 +262,12 @@ module mpsn_delin
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(StateKnown, state_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(PulsesKnown, {hdr_valid_o, lock_moved_o, sync_lost_o}, clk_i, rst_ni)
-  `MPSN_ASSERT(HdrOnlyInSync, hdr_valid_o |-> state_o == DelinSync, clk_i, rst_ni)
-  `MPSN_ASSERT(HdrAtByteSix, hdr_valid_o |-> byte_index_o == phase_t'(HdrBytes + 1), clk_i, rst_ni)
-  `MPSN_ASSERT(MoveInSync, lock_moved_o |-> state_o == DelinSync, clk_i, rst_ni)
-  `MPSN_ASSERT(LostOutOfSync, sync_lost_o |-> state_o != DelinSync, clk_i, rst_ni)
-  `MPSN_ASSERT(LastGoodInSync, last_good_o |-> state_o == DelinSync, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_state_known, state_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_pulses_known, {hdr_valid_o, lock_moved_o, sync_lost_o}, clk_i, rst_ni)
+  `MPSN_ASSERT(a_hdr_only_in_sync, hdr_valid_o |-> state_o == DelinSync, clk_i, rst_ni)
+  `MPSN_ASSERT(a_hdr_at_byte_six, hdr_valid_o |-> byte_index_o == phase_t'(HdrBytes + 1), clk_i, rst_ni)
+  `MPSN_ASSERT(a_move_in_sync, lock_moved_o |-> state_o == DelinSync, clk_i, rst_ni)
+  `MPSN_ASSERT(a_lost_out_of_sync, sync_lost_o |-> state_o != DelinSync, clk_i, rst_ni)
+  `MPSN_ASSERT(a_last_good_in_sync, last_good_o |-> state_o == DelinSync, clk_i, rst_ni)
 
 endmodule

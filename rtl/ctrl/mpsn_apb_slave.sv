@@ -496,69 +496,69 @@ module mpsn_apb_slave
   // ===========================================================================
 
   // APB master rules
-  `MPSN_ASSERT(SetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
-  `MPSN_ASSERT(AccessHeld, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+  `MPSN_ASSERT(a_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_access_held, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
                            ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
 
   // Slave rules
-  `MPSN_ASSERT(ReadyInAccess, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
-  `MPSN_ASSERT(ErrorWithReady, pslverr_o |-> pready_o, clk_i, rst_ni)
-  `MPSN_ASSERT(OneWaitState, capture |-> ##[1:2] pready_o, clk_i, rst_ni)
-  `MPSN_ASSERT(ReadyAfterCapture, capture |=> active_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_error_with_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_wait_state, capture |-> ##[1:2] pready_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ready_after_capture, capture |=> active_q, clk_i, rst_ni)
 
   // Requests
-  `MPSN_ASSERT(PushOnlyWhenReady, req_valid_o |-> req_ready_i[req_o.ring], clk_i, rst_ni)
-  `MPSN_ASSERT(PushHasEntry, req_valid_o |-> used_q < CplFull, clk_i, rst_ni)
-  `MPSN_ASSERT(PushIsHostApb, req_valid_o |-> req_o.host == HostApb, clk_i, rst_ni)
+  `MPSN_ASSERT(a_push_only_when_ready, req_valid_o |-> req_ready_i[req_o.ring], clk_i, rst_ni)
+  `MPSN_ASSERT(a_push_has_entry, req_valid_o |-> used_q < CplFull, clk_i, rst_ni)
+  `MPSN_ASSERT(a_push_is_host_apb, req_valid_o |-> req_o.host == HostApb, clk_i, rst_ni)
 
   // Tickets
-  `MPSN_ASSERT(TicketNotReused, accept |-> !outstanding_q[ticket_q], clk_i, rst_ni)
-  `MPSN_ASSERT(ReleaseWasOutstanding, pop_q |-> outstanding_q[released], clk_i, rst_ni)
-  `MPSN_ASSERT(CplTicketOutstanding, cpl_valid_i |-> outstanding_q[cpl_i.ticket], clk_i, rst_ni)
-  `MPSN_ASSERT(TicketBusyAhead, ticket_busy_q == outstanding_q[ticket_q], clk_i, rst_ni)
-  `MPSN_ASSERT(OneTicketPerEntry, $countones(outstanding_q) == int'(used_q), clk_i, rst_ni)
-  `MPSN_ASSERT(PushTicketFree, req_valid_o |-> !ticket_busy_q, clk_i, rst_ni)
-  `MPSN_COVER(CoverTicketRefused,
+  `MPSN_ASSERT(a_ticket_not_reused, accept |-> !outstanding_q[ticket_q], clk_i, rst_ni)
+  `MPSN_ASSERT(a_release_was_outstanding, pop_q |-> outstanding_q[released], clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_ticket_outstanding, cpl_valid_i |-> outstanding_q[cpl_i.ticket], clk_i, rst_ni)
+  `MPSN_ASSERT(a_ticket_busy_ahead, ticket_busy_q == outstanding_q[ticket_q], clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_ticket_per_entry, $countones(outstanding_q) == int'(used_q), clk_i, rst_ni)
+  `MPSN_ASSERT(a_push_ticket_free, req_valid_o |-> !ticket_busy_q, clk_i, rst_ni)
+  `MPSN_COVER(v_ticket_refused,
               capture && kind == AccessPush && ticket_busy_q && req_ready_i[push_ring] && cpl_free,
               clk_i, rst_ni)
-  `MPSN_COVER(CoverTicketReleased, pop_q && released == ticket_q && ticket_busy_q, clk_i, rst_ni)
+  `MPSN_COVER(v_ticket_released, pop_q && released == ticket_q && ticket_busy_q, clk_i, rst_ni)
 
   // Completion FIFO and reservation count
-  `MPSN_ASSERT(CplReserved, cpl_valid_i |-> reserved_q != '0, clk_i, rst_ni)
-  `MPSN_ASSERT(CplForApb, cpl_valid_i |-> cpl_i.host == HostApb, clk_i, rst_ni)
-  `MPSN_ASSERT(UsedIsSum, used_q == held_q + reserved_q, clk_i, rst_ni)
-  `MPSN_ASSERT(UsedBound, used_q <= CplFull, clk_i, rst_ni)
-  `MPSN_ASSERT(PopHeld, pop |-> held_q != '0, clk_i, rst_ni)
-  `MPSN_ASSERT(NoPushAndPop, !(accept && pop_q), clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_reserved, cpl_valid_i |-> reserved_q != '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_for_apb, cpl_valid_i |-> cpl_i.host == HostApb, clk_i, rst_ni)
+  `MPSN_ASSERT(a_used_is_sum, used_q == held_q + reserved_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_used_bound, used_q <= CplFull, clk_i, rst_ni)
+  `MPSN_ASSERT(a_pop_held, pop |-> held_q != '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_push_and_pop, !(accept && pop_q), clk_i, rst_ni)
 
   // RAM and prefetch registers
-  `MPSN_ASSERT(HeldIsSum, held_q == ram_count_q + cpl_level_t'($countones
+  `MPSN_ASSERT(a_held_is_sum, held_q == ram_count_q + cpl_level_t'($countones
                ({head_valid_q, next_valid_q, ram_read_q})), clk_i, rst_ni)
-  `MPSN_ASSERT(PointersAgree, ram_wr_ptr_q == ram_rd_ptr_q + ram_count_q[CplPtrW-1:0], clk_i,
+  `MPSN_ASSERT(a_pointers_agree, ram_wr_ptr_q == ram_rd_ptr_q + ram_count_q[CplPtrW-1:0], clk_i,
                rst_ni)
-  `MPSN_ASSERT(RamNoOverflow, ram_write |-> ram_count_q < CplFull, clk_i, rst_ni)
-  `MPSN_ASSERT(NextBehindHead, next_valid_q |-> head_valid_q, clk_i, rst_ni)
-  `MPSN_ASSERT(FillHasSlot, fill && !pop_q |-> !next_valid_q, clk_i, rst_ni)
-  `MPSN_ASSERT(OneFill, !(ram_read_q && bypass), clk_i, rst_ni)
-  `MPSN_ASSERT(BypassOnlyWhenEmpty, bypass |-> ram_count_q == '0 && !ram_read_q, clk_i, rst_ni)
-  `MPSN_ASSERT(PoppedStillHead, pop_q |-> head_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ram_no_overflow, ram_write |-> ram_count_q < CplFull, clk_i, rst_ni)
+  `MPSN_ASSERT(a_next_behind_head, next_valid_q |-> head_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_fill_has_slot, fill && !pop_q |-> !next_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_fill, !(ram_read_q && bypass), clk_i, rst_ni)
+  `MPSN_ASSERT(a_bypass_only_when_empty, bypass |-> ram_count_q == '0 && !ram_read_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_popped_still_head, pop_q |-> head_valid_q, clk_i, rst_ni)
 
   // The RAM latency never shows at the bus. The head register is valid
   // exactly when an entry is held.
-  `MPSN_ASSERT(HeadPrefetched, head_valid_q == (held_q != '0), clk_i, rst_ni)
-  `MPSN_ASSERT(PopInAccess, pop_q |-> active_q && !capture, clk_i, rst_ni)
-  `MPSN_ASSERT(NoCaptureAfterPop, pop |=> !capture, clk_i, rst_ni)
-  `MPSN_ASSERT(EmptyCplVisible, write && held_q == '0 |=> head_valid_q, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(HeadKnown, head_valid_q ? head_q : '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_head_prefetched, head_valid_q == (held_q != '0), clk_i, rst_ni)
+  `MPSN_ASSERT(a_pop_in_access, pop_q |-> active_q && !capture, clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_capture_after_pop, pop |=> !capture, clk_i, rst_ni)
+  `MPSN_ASSERT(a_empty_cpl_visible, write && held_q == '0 |=> head_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_head_known, head_valid_q ? head_q : '0, clk_i, rst_ni)
 
-  `MPSN_COVER(CoverBypass, bypass && head_valid_q, clk_i, rst_ni)
-  `MPSN_COVER(CoverPopWithFill, pop_q && fill, clk_i, rst_ni)
-  `MPSN_COVER(CoverPopWithWrite, pop && write, clk_i, rst_ni)
-  `MPSN_COVER(CoverFifoFull, held_q == CplFull, clk_i, rst_ni)
+  `MPSN_COVER(v_bypass, bypass && head_valid_q, clk_i, rst_ni)
+  `MPSN_COVER(v_pop_with_fill, pop_q && fill, clk_i, rst_ni)
+  `MPSN_COVER(v_pop_with_write, pop && write, clk_i, rst_ni)
+  `MPSN_COVER(v_fifo_full, held_q == CplFull, clk_i, rst_ni)
 
-  `MPSN_ASSERT_KNOWN(ApbOutKnown, {pready_o, pslverr_o}, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ReqKnown, req_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(CplInKnown, cpl_valid_i, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(SelKnown, psel_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_apb_out_known, {pready_o, pslverr_o}, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_req_known, req_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_cpl_in_known, cpl_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_sel_known, psel_i, clk_i, rst_ni)
 
 endmodule

@@ -325,18 +325,18 @@ module mpsn_csr
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(NoReadAndWrite, !(csr_read_i && csr_write_i), clk_i, rst_ni)
-  `MPSN_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_mask_q)), clk_i, rst_ni)
-  `MPSN_ASSERT(UnbuiltCausesClear, SeqPresent || !irq_status_q.seq_done, clk_i, rst_ni)
-  `MPSN_ASSERT(FaultPopOnRead, fault_pop_o |-> !csr_write_i, clk_i, rst_ni)
-  `MPSN_ASSERT(ClearAfterWrite,
+  `MPSN_ASSERT(a_no_read_and_write, !(csr_read_i && csr_write_i), clk_i, rst_ni)
+  `MPSN_ASSERT(a_irq_follows_status, irq_o == $past(|(irq_status_q & irq_mask_q)), clk_i, rst_ni)
+  `MPSN_ASSERT(a_unbuilt_causes_clear, SeqPresent || !irq_status_q.seq_done, clk_i, rst_ni)
+  `MPSN_ASSERT(a_fault_pop_on_read, fault_pop_o |-> !csr_write_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_clear_after_write,
                |failed_clear_o |-> $past
                (csr_write_i && (csr_addr_i[CsrIndexW-1:3] == RegFailed[CsrIndexW-1:3])), clk_i,
                rst_ni)
-  `MPSN_ASSERT(ResyncAfterWrite, |resync_o |-> $past(csr_write_i && (csr_addr_i == RegRingCtrl)),
+  `MPSN_ASSERT(a_resync_after_write, |resync_o |-> $past(csr_write_i && (csr_addr_i == RegRingCtrl)),
                clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(AccessKnown, {csr_read_i, csr_write_i}, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(EventsKnown, ring_events_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_access_known, {csr_read_i, csr_write_i}, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_events_known, ring_events_i, clk_i, rst_ni)
 
 endmodule

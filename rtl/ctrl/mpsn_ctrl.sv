@@ -128,7 +128,7 @@ module mpsn_ctrl
     assign host_cpl_ready[HostTap] = 1'b1;
     assign tap_host_reset          = 1'b0;
 
-    `MPSN_ASSERT(NoTapCompletion, !host_cpl_valid[HostTap], clk_i, rst_ni)
+    `MPSN_ASSERT(a_no_tap_completion, !host_cpl_valid[HostTap], clk_i, rst_ni)
   end
 
   // The APB port is reset with the core, so only the TAP resets alone
@@ -174,7 +174,7 @@ module mpsn_ctrl
     assign host_req[HostSeq]       = '0;
     assign host_cpl_ready[HostSeq] = 1'b1;
 
-    `MPSN_ASSERT(NoSeqCompletion, !host_cpl_valid[HostSeq], clk_i, rst_ni)
+    `MPSN_ASSERT(a_no_seq_completion, !host_cpl_valid[HostSeq], clk_i, rst_ni)
   end
 
   // ===========================================================================
@@ -323,9 +323,9 @@ module mpsn_ctrl
     reset_held_q <= !rst_ni;
   end
 
-  `MPSN_ASSERT(ReadyLowInReset, !rst_ni && reset_held_q |-> !pready_o, clk_i, 1'b1)
+  `MPSN_ASSERT(a_ready_low_in_reset, !rst_ni && reset_held_q |-> !pready_o, clk_i, 1'b1)
 `endif
-  `MPSN_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(TxKnown, ring_tx_data_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_tx_known, ring_tx_data_o, clk_i, rst_ni)
 
 endmodule

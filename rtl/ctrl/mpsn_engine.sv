@@ -675,23 +675,23 @@ module mpsn_engine
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(PickCopyHeld,
+  `MPSN_ASSERT(a_pick_copy_held,
                pick_valid_q && !pick_poll_q |-> win[pick_host_q][pick_pos_q] == pick_req_q, clk_i,
                rst_ni)
-  `MPSN_ASSERT(PickStillEligible,
+  `MPSN_ASSERT(a_pick_still_eligible,
                !pick_valid_q && !poll_found && pick_found |-> eligible[pick_host][pick_pos], clk_i,
                rst_ni)
-  `MPSN_ASSERT(PickInWindow, pick_valid_q && !pick_poll_q |-> win_valid[pick_host_q][pick_pos_q],
+  `MPSN_ASSERT(a_pick_in_window, pick_valid_q && !pick_poll_q |-> win_valid[pick_host_q][pick_pos_q],
                clk_i, rst_ni)
-  `MPSN_ASSERT(PickStable, pick_valid_q && !admit_fire && !admit_drop |=> pick_valid_q && $stable
+  `MPSN_ASSERT(a_pick_stable, pick_valid_q && !admit_fire && !admit_drop |=> pick_valid_q && $stable
                            (pick_host_q) && $stable(pick_pos_q), clk_i, rst_ni)
-  `MPSN_ASSERT(LookFresh, pick_valid_q && !look_stale_q |-> look_q == look_of(
+  `MPSN_ASSERT(a_look_fresh, pick_valid_q && !look_stale_q |-> look_q == look_of(
                           pick_req_q.node, reserved_q, owner_q, failed_i), clk_i, rst_ni)
-  `MPSN_ASSERT(OneReserveWaiting, admit_fire && admit_kind == AdmitHold |-> !res_pend_q, clk_i,
+  `MPSN_ASSERT(a_one_reserve_waiting, admit_fire && admit_kind == AdmitHold |-> !res_pend_q, clk_i,
                rst_ni)
-  `MPSN_ASSERT(HoldTagHeld, res_pend_q |-> slot[res_tag_q].state == SlotHold, clk_i, rst_ni)
-  `MPSN_ASSERT(ReserveOnFreeNode, res_pend_q |-> !reserved_q[res_node_q], clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ReadyKnown, req_ready_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(CplKnown, cpl_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_hold_tag_held, res_pend_q |-> slot[res_tag_q].state == SlotHold, clk_i, rst_ni)
+  `MPSN_ASSERT(a_reserve_on_free_node, res_pend_q |-> !reserved_q[res_node_q], clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_cpl_known, cpl_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -323,12 +323,12 @@ module mpsn_engine_events
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(OneAnswerKind, $onehot0({rx_final, rx_unserved, ack_new, ack_bad, ack_repeat}),
+  `MPSN_ASSERT(a_one_answer_kind, $onehot0({rx_final, rx_unserved, ack_new, ack_bad, ack_repeat}),
                clk_i, rst_ni)
-  `MPSN_ASSERT(AckNeverFinal, ack_match |-> !rx_final && !rx_unserved, clk_i, rst_ni)
-  `MPSN_ASSERT(EventsApart, evt_valid_i |=> !evt_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ack_never_final, ack_match |-> !rx_final && !rx_unserved, clk_i, rst_ni)
+  `MPSN_ASSERT(a_events_apart, evt_valid_i |=> !evt_valid_i, clk_i, rst_ni)
   `MPSN_ASSERT(
-      AppliedSlotKept,
+      a_applied_slot_kept,
       rx_final || rx_unserved || ack_match |-> slot_i[evt_tag_q].seq == evt_slot_q.seq && slot_i[evt_tag_q].step == evt_slot_q.step,
       clk_i, rst_ni)
 

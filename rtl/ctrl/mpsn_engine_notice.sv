@@ -152,9 +152,9 @@ module mpsn_engine_notice
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(CplHeldUntilTaken, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o),
+  `MPSN_ASSERT(a_cpl_held_until_taken, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o),
                clk_i, rst_ni)
-  `MPSN_ASSERT(OneLoad, !(cpl_load_o && ext_load), clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(OutputsKnown, {end_valid_o, result_valid_o, cpl_valid_o}, clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_load, !(cpl_load_o && ext_load), clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_outputs_known, {end_valid_o, result_valid_o, cpl_valid_o}, clk_i, rst_ni)
 
 endmodule

@@ -279,17 +279,17 @@ module mpsn_engine_pairs
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(HoldOnFreePair, admit_hold_i |-> !busy_q[admit_host_i][admit_node_i], clk_i, rst_ni)
-  `MPSN_ASSERT(ReleaseHeldPair, release_a_valid_i |-> busy_q[release_a_host_i][release_a_node_i],
+  `MPSN_ASSERT(a_hold_on_free_pair, admit_hold_i |-> !busy_q[admit_host_i][admit_node_i], clk_i, rst_ni)
+  `MPSN_ASSERT(a_release_held_pair, release_a_valid_i |-> busy_q[release_a_host_i][release_a_node_i],
                clk_i, rst_ni)
   `MPSN_ASSERT(
-      LapseNotWithSync,
+      a_lapse_not_with_sync,
       lapse_q && sync_valid_i |-> lapse_host_q != answer_host_i || lapse_node_q != answer_node_i,
       clk_i, rst_ni)
   `MPSN_ASSERT(
-      SyncNotWithStart,
+      a_sync_not_with_start,
       sync_valid_i && start_valid_i && start_step_i != StepBcast |-> answer_host_i != start_host_i || answer_node_i != start_node_i,
       clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(BusyKnown, busy_q, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_busy_known, busy_q, clk_i, rst_ni)
 
 endmodule

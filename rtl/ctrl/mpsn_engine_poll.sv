@@ -261,11 +261,11 @@ module mpsn_engine_poll
     end
   end
 
-  `MPSN_ASSERT(AcceptIntoFree, accept_valid_i |-> free_o, clk_i, rst_ni)
-  `MPSN_ASSERT(StartOnlyDue, start_valid_i |-> due_o[start_ctx_i], clk_i, rst_ni)
-  `MPSN_ASSERT(RefuseOnlyDue, refuse_valid_i |-> due_o[refuse_ctx_i], clk_i, rst_ni)
-  `MPSN_ASSERT(ReturnOnlyReading, (ret_valid_i & ~reading_mask) == '0, clk_i, rst_ni)
-  `MPSN_ASSERT(TakenOnlyOffered, cpl_taken_i |-> cpl_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(DueKnown, due_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_accept_into_free, accept_valid_i |-> free_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_start_only_due, start_valid_i |-> due_o[start_ctx_i], clk_i, rst_ni)
+  `MPSN_ASSERT(a_refuse_only_due, refuse_valid_i |-> due_o[refuse_ctx_i], clk_i, rst_ni)
+  `MPSN_ASSERT(a_return_only_reading, (ret_valid_i & ~reading_mask) == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_taken_only_offered, cpl_taken_i |-> cpl_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_due_known, due_o, clk_i, rst_ni)
 
 endmodule

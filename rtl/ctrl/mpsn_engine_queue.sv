@@ -86,11 +86,11 @@ module mpsn_engine_queue
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(LevelInRange, level_q <= Full, clk_i, rst_ni)
-  `MPSN_ASSERT(PopInWindow, pop_i |-> win_valid_o[pop_pos_i], clk_i, rst_ni)
-  `MPSN_ASSERT(PushHeldUntilTaken,
+  `MPSN_ASSERT(a_level_in_range, level_q <= Full, clk_i, rst_ni)
+  `MPSN_ASSERT(a_pop_in_window, pop_i |-> win_valid_o[pop_pos_i], clk_i, rst_ni)
+  `MPSN_ASSERT(a_push_held_until_taken,
                push_valid_i && !push_ready_o |=> push_valid_i && $stable(push_i), clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ReadyKnown, push_ready_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(PushKnown, push_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_ready_known, push_ready_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_push_known, push_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -177,11 +177,11 @@ module mpsn_engine_send
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(OfferIsRequest, pkt_valid_o |-> pkt_o.hdr.kind inside {KindRequest, KindBroadcast},
+  `MPSN_ASSERT(a_offer_is_request, pkt_valid_o |-> pkt_o.hdr.kind inside {KindRequest, KindBroadcast},
                clk_i, rst_ni)
-  `MPSN_ASSERT(OfferTagMatches, pkt_valid_o |-> pkt_o.hdr.tag == offer_tag_q, clk_i, rst_ni)
-  `MPSN_ASSERT(OneOldest, $onehot0(oldest), clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(OfferKnown, pkt_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ReadyKnown, pkt_ready_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_offer_tag_matches, pkt_valid_o |-> pkt_o.hdr.tag == offer_tag_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_oldest, $onehot0(oldest), clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_offer_known, pkt_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_ready_known, pkt_ready_i, clk_i, rst_ni)
 
 endmodule

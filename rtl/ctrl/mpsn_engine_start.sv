@@ -184,10 +184,10 @@ module mpsn_engine_start
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(GoOrRefuse, !(go_o && refuse_o), clk_i, rst_ni)
-  `MPSN_ASSERT(PickIsNext, pick_valid |-> slot_i[pick_tag].state == SlotNext, clk_i, rst_ni)
-  `MPSN_ASSERT(PickFieldsHeld, pick_valid |-> pick_slot_q == fields_of(slot_i[pick_tag]), clk_i,
+  `MPSN_ASSERT(a_go_or_refuse, !(go_o && refuse_o), clk_i, rst_ni)
+  `MPSN_ASSERT(a_pick_is_next, pick_valid |-> slot_i[pick_tag].state == SlotNext, clk_i, rst_ni)
+  `MPSN_ASSERT(a_pick_fields_held, pick_valid |-> pick_slot_q == fields_of(slot_i[pick_tag]), clk_i,
                rst_ni)
-  `MPSN_ASSERT_KNOWN(GoKnown, {go_o, refuse_o}, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_go_known, {go_o, refuse_o}, clk_i, rst_ni)
 
 endmodule

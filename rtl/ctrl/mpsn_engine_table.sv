@@ -753,38 +753,38 @@ module mpsn_engine_table
     end
   end
 
-  `MPSN_ASSERT(StartOnNext, (st_go || st_refuse) |-> slot_q[st_tag].state == SlotNext, clk_i,
+  `MPSN_ASSERT(a_start_on_next, (st_go || st_refuse) |-> slot_q[st_tag].state == SlotNext, clk_i,
                rst_ni)
-  `MPSN_ASSERT(StartStillExact, (st_go || st_refuse) |-> start_still == !abandon_hit[st_tag],
+  `MPSN_ASSERT(a_start_still_exact, (st_go || st_refuse) |-> start_still == !abandon_hit[st_tag],
                clk_i, rst_ni)
-  `MPSN_ASSERT(MoveStillCandidate, migrate |-> move_tags[move_tag_q], clk_i, rst_ni)
-  `MPSN_ASSERT(FreeReadyHasTag, free_ready_q |-> free_pick[TagW], clk_i, rst_ni)
-  `MPSN_ASSERT(OnePhasePerPair, !pair_clash, clk_i, rst_ni)
-  `MPSN_ASSERT(FreeNeverWaiting, !waiting_free, clk_i, rst_ni)
-  `MPSN_ASSERT(AllocOnlyWhenEnded, alloc_valid_o |-> !live_q[alloc_tag_o], clk_i, rst_ni)
-  `MPSN_ASSERT(EndOnlyWhenLive, end_valid_o |-> live_q[end_tag_o], clk_i, rst_ni)
-  `MPSN_ASSERT(QuarantineNeverMatched,
+  `MPSN_ASSERT(a_move_still_candidate, migrate |-> move_tags[move_tag_q], clk_i, rst_ni)
+  `MPSN_ASSERT(a_free_ready_has_tag, free_ready_q |-> free_pick[TagW], clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_phase_per_pair, !pair_clash, clk_i, rst_ni)
+  `MPSN_ASSERT(a_free_never_waiting, !waiting_free, clk_i, rst_ni)
+  `MPSN_ASSERT(a_alloc_only_when_ended, alloc_valid_o |-> !live_q[alloc_tag_o], clk_i, rst_ni)
+  `MPSN_ASSERT(a_end_only_when_live, end_valid_o |-> live_q[end_tag_o], clk_i, rst_ni)
+  `MPSN_ASSERT(a_quarantine_never_matched,
                slot_q[evt_tag].state == SlotQuar |-> !rx_final && !rx_unserved, clk_i, rst_ni)
-  `MPSN_ASSERT(BusyCoversPhase, start_go && st_slot.op != OpBroadcast |-> busy[st_host][st_node],
+  `MPSN_ASSERT(a_busy_covers_phase, start_go && st_slot.op != OpBroadcast |-> busy[st_host][st_node],
                clk_i, rst_ni)
   `MPSN_ASSERT(
-      AdmitToFreePair,
+      a_admit_to_free_pair,
       admit_valid_i && admit_ready_o && !(admit_req_i.op inside {OpPoll, OpBroadcast}) |-> !busy[admit_req_i.host][admit_req_i.node],
       clk_i, rst_ni)
   `MPSN_ASSERT(
-      SyncNotDuringStart,
+      a_sync_not_during_start,
       rx_final && fin_sync && start_go |-> evt_slot.host != st_host || evt_slot.node != st_node,
       clk_i, rst_ni)
   `MPSN_ASSERT(
-      EndSentQuarantined,
+      a_end_sent_quarantined,
       rx_final && take_valid_i && take_tag_i == evt_tag && slot_q[evt_tag].attempts != '0 |-> end_quar_d[evt_tag],
       clk_i, rst_ni)
   `MPSN_ASSERT(
-      TakeOnlyPending,
+      a_take_only_pending,
       take_valid_i |-> slot_q[take_tag_i].state == SlotWait && slot_q[take_tag_i].tx_pending,
       clk_i, rst_ni)
-  `MPSN_ASSERT(DeadlineOnWaiting, deadline_valid_i |-> live_q[deadline_tag_i], clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(OutputsKnown, {alloc_valid_o, end_valid_o, result_valid_o, cpl_valid_o},
+  `MPSN_ASSERT(a_deadline_on_waiting, deadline_valid_i |-> live_q[deadline_tag_i], clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_outputs_known, {alloc_valid_o, end_valid_o, result_valid_o, cpl_valid_o},
                      clk_i, rst_ni)
 `endif
 

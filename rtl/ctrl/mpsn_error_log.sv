@@ -107,10 +107,10 @@ module mpsn_error_log
 
     assign stage_gap = stage_wr_q - stage_rd_q;
 
-    `MPSN_ASSERT(StageLevelInRange, stage_level_q <= StageFull, clk_i, rst_ni)
-    `MPSN_ASSERT(StagePointersMatchLevel, stage_gap == stage_level_q[StagePtrW-1:0], clk_i, rst_ni)
-    `MPSN_ASSERT(StageEveryRecordCounted, offered == entered + stage_lost[r], clk_i, rst_ni)
-    `MPSN_ASSERT(StageLostOnlyWhenFull,
+    `MPSN_ASSERT(a_stage_level_in_range, stage_level_q <= StageFull, clk_i, rst_ni)
+    `MPSN_ASSERT(a_stage_pointers_match_level, stage_gap == stage_level_q[StagePtrW-1:0], clk_i, rst_ni)
+    `MPSN_ASSERT(a_stage_every_record_counted, offered == entered + stage_lost[r], clk_i, rst_ni)
+    `MPSN_ASSERT(a_stage_lost_only_when_full,
                  stage_lost[r] != '0 |-> stage_level_q - StageLevelW'(move[r]) + StageLevelW'(entered)
                  == StageFull,
                  clk_i, rst_ni)
@@ -128,33 +128,33 @@ module mpsn_error_log
       end
     end
 
-    `MPSN_ASSERT(StageOneMovePerCycle, stage_rd_q == check_rd_q + StagePtrW'(check_move_q), clk_i,
+    `MPSN_ASSERT(a_stage_one_move_per_cycle, stage_rd_q == check_rd_q + StagePtrW'(check_move_q), clk_i,
                  rst_ni)
 `endif
-    `MPSN_ASSERT(StageMovesWhenHeld, stage_level_q != '0 |-> move[r], clk_i, rst_ni)
+    `MPSN_ASSERT(a_stage_moves_when_held, stage_level_q != '0 |-> move[r], clk_i, rst_ni)
 
     for (genvar s = 0; s < FaultSources; s++) begin : g_source
       `MPSN_ASSERT(
-          CauseNamed,
+          a_cause_named,
           fault_i[r].valid[s] |-> fault_i[r].rec[s].cause inside {[FaultTimeout : FaultBridge]},
           clk_i, rst_ni)
       for (genvar t = 0; t < FaultSources; t++) begin : g_pair
         if (s != t) begin : g_other
-          `MPSN_ASSERT(OrderKept,
+          `MPSN_ASSERT(a_order_kept,
                        fault_i[r].valid[s] && fault_i[r].valid[t] &&
                        (fault_i[r].rec[s].cause < fault_i[r].rec[t].cause) |->
                        rank[s] < rank[t],
                        clk_i, rst_ni)
-          `MPSN_ASSERT(PlacesDistinct,
+          `MPSN_ASSERT(a_places_distinct,
                        fault_i[r].valid[s] && fault_i[r].valid[t] |-> rank[s] != rank[t], clk_i,
                        rst_ni)
-          `MPSN_ASSERT(LostAfterEntered,
+          `MPSN_ASSERT(a_lost_after_entered,
                        enter[r][s] && fault_i[r].valid[t] && (rank[t] < rank[s]) |-> enter[r][t],
                        clk_i, rst_ni)
         end
       end
     end
-    `MPSN_ASSERT_KNOWN(SourceValidKnown, fault_i[r].valid, clk_i, rst_ni)
+    `MPSN_ASSERT_KNOWN(a_source_valid_known, fault_i[r].valid, clk_i, rst_ni)
   end
 
   // ===========================================================================
@@ -299,19 +299,19 @@ module mpsn_error_log
     end
   end
 
-  `MPSN_ASSERT(LevelInRange, level_q <= Depth, clk_i, rst_ni)
-  `MPSN_ASSERT(PointersMatchLevel, pointer_gap == level_q[FaultPtrW-1:0], clk_i, rst_ni)
-  `MPSN_ASSERT(NoPushWhenFull, level_q == Depth |-> accept == '0, clk_i, rst_ni)
-  `MPSN_ASSERT(PushWithinRoom, level_q + written <= Depth, clk_i, rst_ni)
-  `MPSN_ASSERT(NoPopWhenEmpty, level_q == '0 |-> !pop, clk_i, rst_ni)
-  `MPSN_ASSERT(MovedWrittenOrCounted, moved == LostW'(written) + refused, clk_i, rst_ni)
-  `MPSN_ASSERT(RefusedOnlyWhenFull, refused != '0 |-> level_q + written == Depth, clk_i, rst_ni)
-  `MPSN_ASSERT(AcceptOnlyMoved, (accept & ~move) == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_level_in_range, level_q <= Depth, clk_i, rst_ni)
+  `MPSN_ASSERT(a_pointers_match_level, pointer_gap == level_q[FaultPtrW-1:0], clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_push_when_full, level_q == Depth |-> accept == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_push_within_room, level_q + written <= Depth, clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_pop_when_empty, level_q == '0 |-> !pop, clk_i, rst_ni)
+  `MPSN_ASSERT(a_moved_written_or_counted, moved == LostW'(written) + refused, clk_i, rst_ni)
+  `MPSN_ASSERT(a_refused_only_when_full, refused != '0 |-> level_q + written == Depth, clk_i, rst_ni)
+  `MPSN_ASSERT(a_accept_only_moved, (accept & ~move) == '0, clk_i, rst_ni)
   `MPSN_ASSERT(
-      OverflowCounts,
+      a_overflow_counts,
       !overflow_read_i && (overflow_sum <= (OverflowW + 1)'(OverflowMax)) |=> overflow_q == $past
       (overflow_sum[OverflowW-1:0]), clk_i, rst_ni)
-  `MPSN_ASSERT(LossRaisesCause, lost != '0 |=> lost_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(PopKnown, pop_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_loss_raises_cause, lost != '0 |=> lost_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_pop_known, pop_i, clk_i, rst_ni)
 
 endmodule

@@ -123,32 +123,32 @@ module mpsn_host_router
     for (genvar r = 0; r < NumRings; r++) begin : g_routed
       assign routed[r] = ring_req_valid_o[r][h];
     end
-    `MPSN_ASSERT(ReqOneRing, $onehot0(routed), clk_i, rst_ni)
-    `MPSN_ASSERT(ReqReachesRing, host_req_valid_i[h] |-> ring_req_valid_o[host_req_i[h].ring][h],
+    `MPSN_ASSERT(a_req_one_ring, $onehot0(routed), clk_i, rst_ni)
+    `MPSN_ASSERT(a_req_reaches_ring, host_req_valid_i[h] |-> ring_req_valid_o[host_req_i[h].ring][h],
                  clk_i, rst_ni)
-    `MPSN_ASSERT(OneGrant, $onehot0(grant[h]), clk_i, rst_ni)
-    `MPSN_ASSERT(GrantWanted, (grant[h] & ~wants[h]) == '0, clk_i, rst_ni)
-    `MPSN_ASSERT(CplHeld,
+    `MPSN_ASSERT(a_one_grant, $onehot0(grant[h]), clk_i, rst_ni)
+    `MPSN_ASSERT(a_grant_wanted, (grant[h] & ~wants[h]) == '0, clk_i, rst_ni)
+    `MPSN_ASSERT(a_cpl_held,
                  host_cpl_valid_o[h] && !host_cpl_ready_i[h] |=> host_cpl_valid_o[h] && $stable(
                      host_cpl_o[h]
                  ),
                  clk_i, rst_ni)
-    `MPSN_ASSERT(CplToOwnHost, host_cpl_valid_o[h] |-> host_cpl_o[h].host == host_t'(h), clk_i,
+    `MPSN_ASSERT(a_cpl_to_own_host, host_cpl_valid_o[h] |-> host_cpl_o[h].host == host_t'(h), clk_i,
                  rst_ni)
   end
 
   for (genvar r = 0; r < NumRings; r++) begin : g_ring_check
-    `MPSN_ASSERT(RingCplHeld,
+    `MPSN_ASSERT(a_ring_cpl_held,
                  ring_cpl_valid_i[r] && !ring_cpl_ready_o[r] |=> ring_cpl_valid_i[r] && $stable(
                      ring_cpl_i[r]
                  ),
                  clk_i, rst_ni)
-    `MPSN_ASSERT(RingCplHost, ring_cpl_valid_i[r] |-> ring_cpl_i[r].host < host_t'(NumHosts), clk_i,
+    `MPSN_ASSERT(a_ring_cpl_host, ring_cpl_valid_i[r] |-> ring_cpl_i[r].host < host_t'(NumHosts), clk_i,
                  rst_ni)
-    `MPSN_ASSERT(ReadyOnlyValid, ring_cpl_ready_o[r] |-> ring_cpl_valid_i[r], clk_i, rst_ni)
-    `MPSN_ASSERT_KNOWN(CplValidKnown, ring_cpl_valid_i[r], clk_i, rst_ni)
+    `MPSN_ASSERT(a_ready_only_valid, ring_cpl_ready_o[r] |-> ring_cpl_valid_i[r], clk_i, rst_ni)
+    `MPSN_ASSERT_KNOWN(a_cpl_valid_known, ring_cpl_valid_i[r], clk_i, rst_ni)
   end
 
-  `MPSN_ASSERT_KNOWN(ReqValidKnown, host_req_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_req_valid_known, host_req_valid_i, clk_i, rst_ni)
 
 endmodule

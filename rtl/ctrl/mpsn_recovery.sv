@@ -356,23 +356,23 @@ module mpsn_recovery
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(InputsKnown, {alloc_valid_i, end_valid_i, result_valid_i, resync_i,
+  `MPSN_ASSERT_KNOWN(a_inputs_known, {alloc_valid_i, end_valid_i, result_valid_i, resync_i,
                                    flush_busy_i}, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(OutputsKnown, {deadline_valid_o, release_valid_o, flush_o, ring_up_o,
+  `MPSN_ASSERT_KNOWN(a_outputs_known, {deadline_valid_o, release_valid_o, flush_o, ring_up_o,
                                     ring_down_o}, clk_i, rst_ni)
   `MPSN_ASSERT(
-      AllocFreeTag,
+      a_alloc_free_tag,
       alloc_valid_i |-> (state_q[alloc_tag_i] == TagFree) || (end_valid_i && (end_tag_i == alloc_tag_i) && !end_quarantine_i),
       clk_i, rst_ni)
-  `MPSN_ASSERT(EndWaitingTag, end_valid_i |-> state_q[end_tag_i] == TagWaiting, clk_i, rst_ni)
-  `MPSN_ASSERT(DeadlineWaiting, deadline_valid_o |-> state_q[deadline_tag_o] == TagWaiting, clk_i,
+  `MPSN_ASSERT(a_end_waiting_tag, end_valid_i |-> state_q[end_tag_i] == TagWaiting, clk_i, rst_ni)
+  `MPSN_ASSERT(a_deadline_waiting, deadline_valid_o |-> state_q[deadline_tag_o] == TagWaiting, clk_i,
                rst_ni)
-  `MPSN_ASSERT(ReleaseOnce, release_valid_o |-> state_q[release_tag_o] == TagFree, clk_i, rst_ni)
-  `MPSN_ASSERT(OneEventPerCycle, !(deadline_valid_o && release_valid_o), clk_i, rst_ni)
-  `MPSN_ASSERT(FlushStartsBusy, flush_o |=> flush_busy_i, clk_i, rst_ni)
-  `MPSN_ASSERT(UpNotDown, ring_up_o |-> !ring_down_o, clk_i, rst_ni)
-  `MPSN_ASSERT(AllocSum, alloc_when == now_q + ClockW'(attempt_time_i), clk_i, rst_ni)
-  `MPSN_ASSERT(AheadOfClock, ahead_q == now_q + ClockW'(1), clk_i, rst_ni)
-  `MPSN_ASSERT(DueOfClock, pick_valid_q |-> pick_due_q == !pick_gap[ClockW-1], clk_i, rst_ni)
+  `MPSN_ASSERT(a_release_once, release_valid_o |-> state_q[release_tag_o] == TagFree, clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_event_per_cycle, !(deadline_valid_o && release_valid_o), clk_i, rst_ni)
+  `MPSN_ASSERT(a_flush_starts_busy, flush_o |=> flush_busy_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_up_not_down, ring_up_o |-> !ring_down_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_alloc_sum, alloc_when == now_q + ClockW'(attempt_time_i), clk_i, rst_ni)
+  `MPSN_ASSERT(a_ahead_of_clock, ahead_q == now_q + ClockW'(1), clk_i, rst_ni)
+  `MPSN_ASSERT(a_due_of_clock, pick_valid_q |-> pick_due_q == !pick_gap[ClockW-1], clk_i, rst_ni)
 
 endmodule

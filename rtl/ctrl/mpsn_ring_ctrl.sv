@@ -276,11 +276,11 @@ module mpsn_ring_ctrl
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(OneNodeFailsAtOnce, $onehot0(failed_new), clk_i, rst_ni)
-  `MPSN_ASSERT(StaleOnePerPacket, !(rx_stale && engine_stale), clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(TxKnown, tx_data_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i,
+  `MPSN_ASSERT(a_one_node_fails_at_once, $onehot0(failed_new), clk_i, rst_ni)
+  `MPSN_ASSERT(a_stale_one_per_packet, !(rx_stale && engine_stale), clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_tx_known, tx_data_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_cpl_valid_known, cpl_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_held, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i,
                rst_ni)
 
 endmodule

@@ -255,16 +255,16 @@ module mpsn_rx
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(EventValidKnown, evt_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(EventKnown, evt_valid_o ? evt_o : '0, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(PulsesKnown, {hec_bad_o, crc_bad_o, stale_o, unserved_o, sync_lost_o}, clk_i,
+  `MPSN_ASSERT_KNOWN(a_event_valid_known, evt_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_event_known, evt_valid_o ? evt_o : '0, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_pulses_known, {hec_bad_o, crc_bad_o, stale_o, unserved_o, sync_lost_o}, clk_i,
                      rst_ni)
-  `MPSN_ASSERT(HeaderCheckedAtSix, in_sync && (byte_index == HecIndex + phase_t'(1)) |-> hdr_valid,
+  `MPSN_ASSERT(a_header_checked_at_six, in_sync && (byte_index == HecIndex + phase_t'(1)) |-> hdr_valid,
                clk_i, rst_ni)
-  `MPSN_ASSERT(EventOrStale, !(evt_valid_o && stale_o), clk_i, rst_ni)
-  `MPSN_ASSERT(EventIsChecked, evt_valid_o |-> $past(done_q && done_hec_q && done_crc_q), clk_i,
+  `MPSN_ASSERT(a_event_or_stale, !(evt_valid_o && stale_o), clk_i, rst_ni)
+  `MPSN_ASSERT(a_event_is_checked, evt_valid_o |-> $past(done_q && done_hec_q && done_crc_q), clk_i,
                rst_ni)
-  `MPSN_ASSERT(EventTagWaiting, evt_valid_d |-> view.state == TagWaiting, clk_i, rst_ni)
+  `MPSN_ASSERT(a_event_tag_waiting, evt_valid_d |-> view.state == TagWaiting, clk_i, rst_ni)
 
   // The insertion flag serves nodes, and info and reserved carry nothing here
   logic unused;

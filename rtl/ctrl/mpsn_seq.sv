@@ -281,14 +281,14 @@ module mpsn_seq
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(ListWriteIdle, list_write |-> state_q == SeqIdle, clk_i, rst_ni)
-  `MPSN_ASSERT(OfferOnlyRunning, req_valid_o && !offered |-> state_q == SeqRun, clk_i, rst_ni)
-  `MPSN_ASSERT(NoOfferOnStop, (stop_cmd || abort_cmd) && !offered |-> !req_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT(IdleNothingInFlight, state_q == SeqIdle |-> in_flight == '0 && !offered, clk_i,
+  `MPSN_ASSERT(a_list_write_idle, list_write |-> state_q == SeqIdle, clk_i, rst_ni)
+  `MPSN_ASSERT(a_offer_only_running, req_valid_o && !offered |-> state_q == SeqRun, clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_offer_on_stop, (stop_cmd || abort_cmd) && !offered |-> !req_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_idle_nothing_in_flight, state_q == SeqIdle |-> in_flight == '0 && !offered, clk_i,
                rst_ni)
-  `MPSN_ASSERT(DoneOnce, done_o |=> !done_o, clk_i, rst_ni)
-  `MPSN_ASSERT(CplAlwaysTaken, cpl_ready_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_done_once, done_o |=> !done_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_always_taken, cpl_ready_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_done_known, done_o, clk_i, rst_ni)
 
 endmodule

@@ -249,27 +249,27 @@ module mpsn_seq_issue
   // ===========================================================================
 
   // RAM access
-  `MPSN_ASSERT(RamOneAccess, !(fetch && list_write_i), clk_i, rst_ni)
-  `MPSN_ASSERT(FetchInList, fetch |-> fetch_q <= next_index_t'(last_i), clk_i, rst_ni)
-  `MPSN_ASSERT(ReadLands, pending_q |-> $past(fetch), clk_i, rst_ni)
-  `MPSN_ASSERT(PointerRange, rd_ptr_q <= BufLast && wr_ptr_q <= BufLast, clk_i, rst_ni)
-  `MPSN_ASSERT(BufferRoom, push |-> count_q != BufFull, clk_i, rst_ni)
-  `MPSN_ASSERT(BufferBound, int'(count_q) + int'(pending_q) <= BufDepth, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ram_one_access, !(fetch && list_write_i), clk_i, rst_ni)
+  `MPSN_ASSERT(a_fetch_in_list, fetch |-> fetch_q <= next_index_t'(last_i), clk_i, rst_ni)
+  `MPSN_ASSERT(a_read_lands, pending_q |-> $past(fetch), clk_i, rst_ni)
+  `MPSN_ASSERT(a_pointer_range, rd_ptr_q <= BufLast && wr_ptr_q <= BufLast, clk_i, rst_ni)
+  `MPSN_ASSERT(a_buffer_room, push |-> count_q != BufFull, clk_i, rst_ni)
+  `MPSN_ASSERT(a_buffer_bound, int'(count_q) + int'(pending_q) <= BufDepth, clk_i, rst_ni)
 
   // Issue order, fence and skip
-  `MPSN_ASSERT(IssueInOrder, accept_o |-> next_index_t'(head_index) == next_q, clk_i, rst_ni)
-  `MPSN_ASSERT(IssueHasSlot, req_valid_o |-> slot_free_i, clk_i, rst_ni)
-  `MPSN_ASSERT(ReqHeldUntilTaken, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o),
+  `MPSN_ASSERT(a_issue_in_order, accept_o |-> next_index_t'(head_index) == next_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_issue_has_slot, req_valid_o |-> slot_free_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_req_held_until_taken, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o),
                clk_i, rst_ni)
-  `MPSN_ASSERT(OfferedKeepsHead, offered_q |-> head_valid && !flush, clk_i, rst_ni)
-  `MPSN_ASSERT(FenceRule, accept_o && needs_fence |-> in_flight_i == '0, clk_i, rst_ni)
-  `MPSN_ASSERT(SkipHoldsIssue, skip_wait_q |-> !req_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT(SkipResultIsPoll, done_valid_i && skip_wait_q |-> done_index_i == skip_index_q,
+  `MPSN_ASSERT(a_offered_keeps_head, offered_q |-> head_valid && !flush, clk_i, rst_ni)
+  `MPSN_ASSERT(a_fence_rule, accept_o && needs_fence |-> in_flight_i == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_skip_holds_issue, skip_wait_q |-> !req_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_skip_result_is_poll, done_valid_i && skip_wait_q |-> done_index_i == skip_index_q,
                clk_i, rst_ni)
-  `MPSN_ASSERT(SkipAlone, skip_wait_q && !done_valid_i |-> in_flight_i != '0, clk_i, rst_ni)
-  `MPSN_ASSERT(SkipForward, skip_taken |-> skip_target > next_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_skip_alone, skip_wait_q && !done_valid_i |-> in_flight_i != '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_skip_forward, skip_taken |-> skip_target > next_q, clk_i, rst_ni)
 
-  `MPSN_ASSERT_KNOWN(ValidKnown, req_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ReqKnown, req_valid_o ? req_o : '0, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_valid_known, req_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_req_known, req_valid_o ? req_o : '0, clk_i, rst_ni)
 
 endmodule

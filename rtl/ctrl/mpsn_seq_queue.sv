@@ -200,26 +200,26 @@ module mpsn_seq_queue
   // ===========================================================================
 
   // Completion reservation
-  `MPSN_ASSERT(ReserveAtAccept, accept_i |-> used_q != QueueFull, clk_i, rst_ni)
-  `MPSN_ASSERT(TicketFreeAtAccept, accept_i |-> !busy_q[ticket_q], clk_i, rst_ni)
-  `MPSN_ASSERT(CplReserved, cpl_valid_i |-> in_flight_q != '0, clk_i, rst_ni)
-  `MPSN_ASSERT(CplTicketBusy, cpl_valid_i |-> busy_q[cpl_i.ticket], clk_i, rst_ni)
-  `MPSN_ASSERT(CplForSeq, cpl_valid_i |-> cpl_i.host == HostSeq, clk_i, rst_ni)
-  `MPSN_ASSERT(UsedIsSum, used_q == held_q + queue_level_t'(in_flight_q), clk_i, rst_ni)
-  `MPSN_ASSERT(UsedBound, used_q <= QueueFull, clk_i, rst_ni)
-  `MPSN_ASSERT(BusyIsInFlight, $countones(busy_q) == int'(in_flight_q), clk_i, rst_ni)
+  `MPSN_ASSERT(a_reserve_at_accept, accept_i |-> used_q != QueueFull, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ticket_free_at_accept, accept_i |-> !busy_q[ticket_q], clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_reserved, cpl_valid_i |-> in_flight_q != '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_ticket_busy, cpl_valid_i |-> busy_q[cpl_i.ticket], clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_for_seq, cpl_valid_i |-> cpl_i.host == HostSeq, clk_i, rst_ni)
+  `MPSN_ASSERT(a_used_is_sum, used_q == held_q + queue_level_t'(in_flight_q), clk_i, rst_ni)
+  `MPSN_ASSERT(a_used_bound, used_q <= QueueFull, clk_i, rst_ni)
+  `MPSN_ASSERT(a_busy_is_in_flight, $countones(busy_q) == int'(in_flight_q), clk_i, rst_ni)
 
   // Queue RAM and head
-  `MPSN_ASSERT(HeldIsSum,
+  `MPSN_ASSERT(a_held_is_sum,
                held_q == ram_level_q + queue_level_t'(pending_q) + queue_level_t'(head_valid_q),
                clk_i, rst_ni)
-  `MPSN_ASSERT(PointersAgree, wr_ptr_q == rd_ptr_q + ram_level_q[QueuePtrW-1:0], clk_i, rst_ni)
-  `MPSN_ASSERT(RamLevelBound, ram_level_q <= QueueFull, clk_i, rst_ni)
-  `MPSN_ASSERT(PopHeld, pop |-> head_valid_q, clk_i, rst_ni)
-  `MPSN_ASSERT(PendingIntoEmpty, pending_q |-> !head_valid_q, clk_i, rst_ni)
-  `MPSN_ASSERT(WriteNotRead, write && fetch |-> wr_ptr_q != rd_ptr_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_pointers_agree, wr_ptr_q == rd_ptr_q + ram_level_q[QueuePtrW-1:0], clk_i, rst_ni)
+  `MPSN_ASSERT(a_ram_level_bound, ram_level_q <= QueueFull, clk_i, rst_ni)
+  `MPSN_ASSERT(a_pop_held, pop |-> head_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_pending_into_empty, pending_q |-> !head_valid_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_write_not_read, write && fetch |-> wr_ptr_q != rd_ptr_q, clk_i, rst_ni)
 
-  `MPSN_ASSERT_KNOWN(CplValidKnown, cpl_valid_i, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ReadKnown, {head_read_i, data_read_i}, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_cpl_valid_known, cpl_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_read_known, {head_read_i, data_read_i}, clk_i, rst_ni)
 
 endmodule

@@ -205,10 +205,10 @@ module mpsn_tap
 
   assign unused_status = ^{fetch_ready, fetch_abort, fetch_core_in_reset, fetch_tap_in_reset};
 
-  `MPSN_ASSERT(RefusedInCoreReset, update && core_in_reset |-> !xfer_valid, tck_i, tck_rst_n)
-  `MPSN_ASSERT(SessionStableOutOfReset, !tap_in_reset && $stable(tap_in_reset) |=> $stable
+  `MPSN_ASSERT(a_refused_in_core_reset, update && core_in_reset |-> !xfer_valid, tck_i, tck_rst_n)
+  `MPSN_ASSERT(a_session_stable_out_of_reset, !tap_in_reset && $stable(tap_in_reset) |=> $stable
                                         (session_core), clk_i, rst_ni)
-  `MPSN_ASSERT(CplAlwaysTaken, cpl_ready_o, clk_i, rst_ni)
-  `MPSN_ASSERT(ReqIsTap, req_valid_o |-> req_o.host == HostTap, clk_i, rst_ni)
+  `MPSN_ASSERT(a_cpl_always_taken, cpl_ready_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_req_is_tap, req_valid_o |-> req_o.host == HostTap, clk_i, rst_ni)
 
 endmodule

@@ -187,14 +187,14 @@ module mpsn_tap_ctrl
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(StateKnown, state_q, tck_i, trst_ni)
-  `MPSN_ASSERT_KNOWN(TmsKnown, tms_i, tck_i, trst_ni)
-  `MPSN_ASSERT(FiveOnesReset, tms_i [* 5] |=> state_q == TapLogicReset, tck_i, trst_ni)
-  `MPSN_ASSERT(ResetSelectsIdcode, state_q == TapLogicReset |=> ir_q == IrIdcode, tck_i, trst_ni)
-  `MPSN_ASSERT(IrCaptured, state_q == TapCaptureIr |=> ir_shift_q == IrCaptureValue, tck_i, trst_ni)
-  `MPSN_ASSERT(UpdateOnePulse, update_o |=> !update_o, tck_i, trst_ni)
-  `MPSN_ASSERT(CaptureOnePulse, capture_o |=> !capture_o, tck_i, trst_ni)
-  `MPSN_ASSERT(NoCaptureAndUpdate, !(capture_o && update_o), tck_i, trst_ni)
-  `MPSN_ASSERT(EnableInShift, tdo_en_o == (state_q inside {TapShiftIr, TapShiftDr}), tck_i, trst_ni)
+  `MPSN_ASSERT_KNOWN(a_state_known, state_q, tck_i, trst_ni)
+  `MPSN_ASSERT_KNOWN(a_tms_known, tms_i, tck_i, trst_ni)
+  `MPSN_ASSERT(a_five_ones_reset, tms_i [* 5] |=> state_q == TapLogicReset, tck_i, trst_ni)
+  `MPSN_ASSERT(a_reset_selects_idcode, state_q == TapLogicReset |=> ir_q == IrIdcode, tck_i, trst_ni)
+  `MPSN_ASSERT(a_ir_captured, state_q == TapCaptureIr |=> ir_shift_q == IrCaptureValue, tck_i, trst_ni)
+  `MPSN_ASSERT(a_update_one_pulse, update_o |=> !update_o, tck_i, trst_ni)
+  `MPSN_ASSERT(a_capture_one_pulse, capture_o |=> !capture_o, tck_i, trst_ni)
+  `MPSN_ASSERT(a_no_capture_and_update, !(capture_o && update_o), tck_i, trst_ni)
+  `MPSN_ASSERT(a_enable_in_shift, tdo_en_o == (state_q inside {TapShiftIr, TapShiftDr}), tck_i, trst_ni)
 
 endmodule

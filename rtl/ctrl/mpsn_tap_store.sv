@@ -352,37 +352,37 @@ module mpsn_tap_store
     end
   end
 
-  `MPSN_ASSERT(SendingMatchesEntry, sending_q == (in_send != '0), clk_i, rst_ni)
-  `MPSN_ASSERT(OneSending, $onehot0(in_send), clk_i, rst_ni)
-  `MPSN_ASSERT(SendingSlot, sending_q |-> in_send[send_slot_q], clk_i, rst_ni)
-  `MPSN_ASSERT(SendWhenIdle, send |-> !sending_q, clk_i, rst_ni)
-  `MPSN_ASSERT(AnswerWhenSending, xfer_done_i || xfer_abort_i |-> sending_q, clk_i, rst_ni)
-  `MPSN_ASSERT(OneAnswer, !(xfer_done_i && xfer_abort_i), clk_i, rst_ni)
-  `MPSN_ASSERT(OldestUnique, any_done |-> $onehot(oldest), clk_i, rst_ni)
-  `MPSN_ASSERT(PopDone, pop |-> state_q[oldest_slot] == StoreDone, clk_i, rst_ni)
-  `MPSN_ASSERT(NoCaptureWithUpdate, update_i |-> !capture_i, clk_i, rst_ni)
-  `MPSN_ASSERT(FetchKept, fetch_hit |-> fetch_take != '0 || fetch_after_reset, clk_i, rst_ni)
-  `MPSN_ASSERT(RefusedOnBusyTicket, update_i && ticket_busy |-> !send, clk_i, rst_ni)
-  `MPSN_ASSERT(TicketNotReused, accepted |-> !ticket_busy, clk_i, rst_ni)
-  `MPSN_ASSERT(TicketSteadyWhileSending, sending_q |-> $stable(next_ticket_q), clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(StoreStateKnown, state_q, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(AnswerKnown, {xfer_done_i, xfer_abort_i, fetch_done_i}, clk_i, rst_ni)
+  `MPSN_ASSERT(a_sending_matches_entry, sending_q == (in_send != '0), clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_sending, $onehot0(in_send), clk_i, rst_ni)
+  `MPSN_ASSERT(a_sending_slot, sending_q |-> in_send[send_slot_q], clk_i, rst_ni)
+  `MPSN_ASSERT(a_send_when_idle, send |-> !sending_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_answer_when_sending, xfer_done_i || xfer_abort_i |-> sending_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_answer, !(xfer_done_i && xfer_abort_i), clk_i, rst_ni)
+  `MPSN_ASSERT(a_oldest_unique, any_done |-> $onehot(oldest), clk_i, rst_ni)
+  `MPSN_ASSERT(a_pop_done, pop |-> state_q[oldest_slot] == StoreDone, clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_capture_with_update, update_i |-> !capture_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_fetch_kept, fetch_hit |-> fetch_take != '0 || fetch_after_reset, clk_i, rst_ni)
+  `MPSN_ASSERT(a_refused_on_busy_ticket, update_i && ticket_busy |-> !send, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ticket_not_reused, accepted |-> !ticket_busy, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ticket_steady_while_sending, sending_q |-> $stable(next_ticket_q), clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_store_state_known, state_q, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_answer_known, {xfer_done_i, xfer_abort_i, fetch_done_i}, clk_i, rst_ni)
 
   for (genvar i = 0; i < TapSlots; i++) begin : g_age_check
     for (genvar j = 0; j < TapSlots; j++) begin : g_pair
       if (i != j) begin : g_other
-        `MPSN_ASSERT(AgeOrdered, done[i] && done[j] |-> older_q[i][j] != older_q[j][i], clk_i,
+        `MPSN_ASSERT(a_age_ordered, done[i] && done[j] |-> older_q[i][j] != older_q[j][i], clk_i,
                      rst_ni)
-        `MPSN_ASSERT(TicketsDistinct, held[i] && held[j] |-> ticket_q[i] != ticket_q[j], clk_i,
+        `MPSN_ASSERT(a_tickets_distinct, held[i] && held[j] |-> ticket_q[i] != ticket_q[j], clk_i,
                      rst_ni)
       end
     end
   end
 
-  `MPSN_COVER(FetchInCoreReset, fetch_hit && core_in_reset_i, clk_i, rst_ni)
-  `MPSN_COVER(FetchWithAcceptance, fetch_hit && accepted, clk_i, rst_ni)
-  `MPSN_COVER(StoreFull, !any_free, clk_i, rst_ni)
-  `MPSN_COVER(RefusedWhileSending, update_i && sending_q, clk_i, rst_ni)
-  `MPSN_COVER(RefusedOnTicket, update_i && ticket_busy && any_free && xfer_ready_i, clk_i, rst_ni)
+  `MPSN_COVER(v_fetch_in_core_reset, fetch_hit && core_in_reset_i, clk_i, rst_ni)
+  `MPSN_COVER(v_fetch_with_acceptance, fetch_hit && accepted, clk_i, rst_ni)
+  `MPSN_COVER(v_store_full, !any_free, clk_i, rst_ni)
+  `MPSN_COVER(v_refused_while_sending, update_i && sending_q, clk_i, rst_ni)
+  `MPSN_COVER(v_refused_on_ticket, update_i && ticket_busy && any_free && xfer_ready_i, clk_i, rst_ni)
 
 endmodule

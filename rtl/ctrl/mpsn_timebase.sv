@@ -39,8 +39,8 @@ module mpsn_timebase
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT(CountBelowLimit, $stable(limit_q) |-> count_q <= limit_q, clk_i, rst_ni)
-  `MPSN_ASSERT(TickAtWrap, tick_o |-> count_q == '0, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(TickKnown, tick_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_count_below_limit, $stable(limit_q) |-> count_q <= limit_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_tick_at_wrap, tick_o |-> count_q == '0, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_tick_known, tick_o, clk_i, rst_ni)
 
 endmodule

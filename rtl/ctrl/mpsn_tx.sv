@@ -190,13 +190,13 @@ module mpsn_tx
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(ReadyKnown, pkt_ready_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ValidKnown, pkt_valid_i, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(FlushKnown, flush_i, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(DataKnown, tx_data_o, clk_i, rst_ni)
-  `MPSN_ASSERT(ReadyAtSlotStart, pkt_ready_o |-> index_q == '0, clk_i, rst_ni)
-  `MPSN_ASSERT(BusyAfterFlush, flush_i |=> flush_busy_o, clk_i, rst_ni)
-  `MPSN_ASSERT(IdleMinimumKept, (idle_min_i != '0) && slot_start |-> busy_run_q < idle_min_i,
+  `MPSN_ASSERT_KNOWN(a_ready_known, pkt_ready_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_valid_known, pkt_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_flush_known, flush_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_data_known, tx_data_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ready_at_slot_start, pkt_ready_o |-> index_q == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_busy_after_flush, flush_i |=> flush_busy_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_idle_minimum_kept, (idle_min_i != '0) && slot_start |-> busy_run_q < idle_min_i,
                clk_i, rst_ni)
 
 endmodule

@@ -347,7 +347,7 @@ module mpsn_lsafe_check
     `MPSN_ASSERT(a_under_run_off, !on_i[n] |=> under_run_q[n] == '0, clk_i, rst_ni)
   end
 
-  `MPSN_COVER(c_back_to_back, s1_valid_q && s2_valid_q && s1_laser_q == s2_laser_q, clk_i, rst_ni)
-  `MPSN_COVER(c_run_at_max, s2_valid_q && power && above_upper && over_run == RunMax, clk_i, rst_ni)
+  `MPSN_COVER(v_back_to_back, s1_valid_q && s2_valid_q && s1_laser_q == s2_laser_q, clk_i, rst_ni)
+  `MPSN_COVER(v_run_at_max, s2_valid_q && power && above_upper && over_run == RunMax, clk_i, rst_ni)
 
 endmodule

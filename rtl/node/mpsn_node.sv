@@ -189,10 +189,10 @@ module mpsn_node
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(RingOutKnownInSync, (delin_state == DelinSync) ? ring_data_o : 8'h00, clk_i,
+  `MPSN_ASSERT_KNOWN(a_ring_out_known_in_sync, (delin_state == DelinSync) ? ring_data_o : 8'h00, clk_i,
                      rst_n)
-  `MPSN_ASSERT(BridgeHandshakeHeld, req_valid && !req_ready && !inst_reset |=> req_valid, clk_i,
+  `MPSN_ASSERT(a_bridge_handshake_held, req_valid && !req_ready && !inst_reset |=> req_valid, clk_i,
                rst_n)
-  `MPSN_ASSERT(RspAfterReq, rsp_valid |-> !req_valid, clk_i, rst_n)
+  `MPSN_ASSERT(a_rsp_after_req, rsp_valid |-> !req_valid, clk_i, rst_n)
 
 endmodule

@@ -251,19 +251,19 @@ module mpsn_node_insert
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(OutSelKnown, out_sel_q, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(BuildKnown, build_q, clk_i, rst_ni)
-  `MPSN_ASSERT(LoadHostInRange, load_valid_i |-> load_host_i < host_t'(NumHosts), clk_i, rst_ni)
-  `MPSN_ASSERT(NoLoadWhileFlushed, (loading & flushing) == '0, clk_i, rst_ni)
-  `MPSN_ASSERT(FlushedSlotCleared, flushing != '0 |=> (slot_valid_q & $past(flushing)) == '0,
+  `MPSN_ASSERT_KNOWN(a_out_sel_known, out_sel_q, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_build_known, build_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_load_host_in_range, load_valid_i |-> load_host_i < host_t'(NumHosts), clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_load_while_flushed, (loading & flushing) == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_flushed_slot_cleared, flushing != '0 |=> (slot_valid_q & $past(flushing)) == '0,
                clk_i, rst_ni)
-  `MPSN_ASSERT(FlushedNotStarted, start |-> (building & flushing) == '0, clk_i, rst_ni)
-  `MPSN_ASSERT(StartAtBoundary, start |-> boundary_i && last_good_i, clk_i, rst_ni)
-  `MPSN_ASSERT(SendInInsert, (build_q == BuildSend) == (out_sel_q == OutInsert), clk_i, rst_ni)
-  `MPSN_ASSERT(InsertWholePacket, start |=> (out_sel_q == OutInsert) [* PktBytes - 1], clk_i,
+  `MPSN_ASSERT(a_flushed_not_started, start |-> (building & flushing) == '0, clk_i, rst_ni)
+  `MPSN_ASSERT(a_start_at_boundary, start |-> boundary_i && last_good_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_send_in_insert, (build_q == BuildSend) == (out_sel_q == OutInsert), clk_i, rst_ni)
+  `MPSN_ASSERT(a_insert_whole_packet, start |=> (out_sel_q == OutInsert) [* PktBytes - 1], clk_i,
                rst_ni)
-  `MPSN_ASSERT(NoInsertWhileBuffered, out_sel_q == OutBuffer |-> !start, clk_i, rst_ni)
-  `MPSN_ASSERT(SentSlotCleared, (taken & ~loading) != '0 |=> (slot_valid_q & $past
+  `MPSN_ASSERT(a_no_insert_while_buffered, out_sel_q == OutBuffer |-> !start, clk_i, rst_ni)
+  `MPSN_ASSERT(a_sent_slot_cleared, (taken & ~loading) != '0 |=> (slot_valid_q & $past
                                 (taken & ~loading)) == '0, clk_i, rst_ni)
 
 endmodule

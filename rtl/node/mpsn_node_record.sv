@@ -511,8 +511,8 @@ module mpsn_node_record
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(ReqValidKnown, req_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(RspValidKnown, rsp_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_req_valid_known, req_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_i, clk_i, rst_ni)
 `ifndef SYNTHESIS
   logic offer_waits;
   logic offer_ended;
@@ -521,22 +521,22 @@ module mpsn_node_record
   assign offer_ended = !req_valid_o && rsp_pend_q && (rsp_hold_q.code == NodeInstReset);
 `endif
 
-  `MPSN_ASSERT(ReqStable, offer_waits |=> req_valid_o && $stable(req_o), clk_i, rst_ni)
-  `MPSN_ASSERT(ReqWithdrawn, req_valid_o && inst_reset_i |=> offer_ended, clk_i, rst_ni)
-  `MPSN_ASSERT(ReadyOnlyWithLink, req_ready_i |-> !inst_reset_i, clk_i, rst_ni)
-  `MPSN_ASSERT(RspOnlyInFlight, rsp_valid_i |-> inflight_q || (req_valid_q && req_ready_i), clk_i,
+  `MPSN_ASSERT(a_req_stable, offer_waits |=> req_valid_o && $stable(req_o), clk_i, rst_ni)
+  `MPSN_ASSERT(a_req_withdrawn, req_valid_o && inst_reset_i |=> offer_ended, clk_i, rst_ni)
+  `MPSN_ASSERT(a_ready_only_with_link, req_ready_i |-> !inst_reset_i, clk_i, rst_ni)
+  `MPSN_ASSERT(a_rsp_only_in_flight, rsp_valid_i |-> inflight_q || (req_valid_q && req_ready_i), clk_i,
                rst_ni)
-  `MPSN_ASSERT(NoRspWhilePending, rsp_valid_i |-> !rsp_pend_q, clk_i, rst_ni)
-  `MPSN_ASSERT(ServedEntryHeld,
+  `MPSN_ASSERT(a_no_rsp_while_pending, rsp_valid_i |-> !rsp_pend_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_served_entry_held,
                (req_valid_q || inflight_q || rsp_pend_q) |-> queue_q[serve_host_q].valid, clk_i,
                rst_ni)
-  `MPSN_ASSERT(OneOldest, $onehot0(oldest), clk_i, rst_ni)
-  `MPSN_ASSERT(OneCommitKind, !(commit_request_i && commit_bcast_i), clk_i, rst_ni)
-  `MPSN_ASSERT(NoQueueOverwrite,
+  `MPSN_ASSERT(a_one_oldest, $onehot0(oldest), clk_i, rst_ni)
+  `MPSN_ASSERT(a_one_commit_kind, !(commit_request_i && commit_bcast_i), clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_queue_overwrite,
                commit_request_i && (commit_i.rule == RuleQueue) |-> !queue_q[commit_host].valid,
                clk_i, rst_ni)
-  `MPSN_ASSERT(LoadHostInRange, load_valid_o |-> load_host_o < host_t'(NumHosts), clk_i, rst_ni)
-  `MPSN_ASSERT(ServeHostInRange, serve_host_q < host_t'(NumHosts), clk_i, rst_ni)
+  `MPSN_ASSERT(a_load_host_in_range, load_valid_o |-> load_host_o < host_t'(NumHosts), clk_i, rst_ni)
+  `MPSN_ASSERT(a_serve_host_in_range, serve_host_q < host_t'(NumHosts), clk_i, rst_ni)
 
   // Replay and record rules
 `ifndef SYNTHESIS
@@ -572,21 +572,21 @@ module mpsn_node_record
                                 (record_q[serve_host_q].seq == serve_hdr.seq));
 `endif
 
-  `MPSN_ASSERT(ReplayOnFullMatch, replay_commit |-> full_match, clk_i, rst_ni)
-  `MPSN_ASSERT(WaitStillQueued, wait_commit |-> wait_match, clk_i, rst_ni)
-  `MPSN_ASSERT(RefusalCached, refusal_commit |-> refusal_cached, clk_i, rst_ni)
-  `MPSN_ASSERT(QueuedNotDone,
+  `MPSN_ASSERT(a_replay_on_full_match, replay_commit |-> full_match, clk_i, rst_ni)
+  `MPSN_ASSERT(a_wait_still_queued, wait_commit |-> wait_match, clk_i, rst_ni)
+  `MPSN_ASSERT(a_refusal_cached, refusal_commit |-> refusal_cached, clk_i, rst_ni)
+  `MPSN_ASSERT(a_queued_not_done,
                commit_unicast && (commit_i.rule == RuleQueue) |-> !record_d[commit_host].done,
                clk_i, rst_ni)
-  `MPSN_ASSERT(NoRecordStaysInvalid,
+  `MPSN_ASSERT(a_no_record_stays_invalid,
                commit_unicast && (commit_i.rule == RuleNoRecord) |-> !record_d[commit_host].valid,
                clk_i, rst_ni)
-  `MPSN_ASSERT(SyncOnFreeEntry,
+  `MPSN_ASSERT(a_sync_on_free_entry,
                commit_unicast && (commit_i.rule == RuleSync) |-> !queue_q[commit_host].valid,
                clk_i, rst_ni)
-  `MPSN_ASSERT(SyncWaitChangesNothing,
+  `MPSN_ASSERT(a_sync_wait_changes_nothing,
                sync_wait_commit |-> state_kept && !load_valid_o && !flush_valid_o, clk_i, rst_ni)
-  `MPSN_ASSERT(CompletionOwnRecordOnly, foreign_completion |-> (record_d == record_q), clk_i,
+  `MPSN_ASSERT(a_completion_own_record_only, foreign_completion |-> (record_d == record_q), clk_i,
                rst_ni)
 
 endmodule

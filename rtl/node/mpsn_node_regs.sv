@@ -193,9 +193,9 @@ module mpsn_node_regs
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(WriteKnown, wr_valid_i, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(CountEventsKnown, {hec_error_i, crc_error_i, insert_drops_i}, clk_i, rst_ni)
-  `MPSN_ASSERT(HostIndexInRange, rd_exists_o && rd_addr_i[4] |-> rd_host < host_t'(NumHosts),
+  `MPSN_ASSERT_KNOWN(a_write_known, wr_valid_i, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_count_events_known, {hec_error_i, crc_error_i, insert_drops_i}, clk_i, rst_ni)
+  `MPSN_ASSERT(a_host_index_in_range, rd_exists_o && rd_addr_i[4] |-> rd_host < host_t'(NumHosts),
                clk_i, rst_ni)
 
 endmodule

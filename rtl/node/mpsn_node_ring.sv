@@ -470,23 +470,23 @@ module mpsn_node_ring
   // Assertions
   // ===========================================================================
 
-  `MPSN_ASSERT_KNOWN(LiveKnown, live, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(ConvertKnown, {convert_q, verified_q}, clk_i, rst_ni)
-  `MPSN_ASSERT_KNOWN(CommitKnown, {commit_request_q, commit_bcast_q, crc_error_q}, clk_i, rst_ni)
-  `MPSN_ASSERT(ConvertOnlyInSync, convert_now |-> s1_sync_q, clk_i, rst_ni)
-  `MPSN_ASSERT(ConvertOnlyOne, convert_q |-> !convert_now, clk_i, rst_ni)
-  `MPSN_ASSERT(ConvertSixteenBytes, convert_now |=> convert_q [* PktBytes - 1] ##1 !convert_q,
+  `MPSN_ASSERT_KNOWN(a_live_known, live, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_convert_known, {convert_q, verified_q}, clk_i, rst_ni)
+  `MPSN_ASSERT_KNOWN(a_commit_known, {commit_request_q, commit_bcast_q, crc_error_q}, clk_i, rst_ni)
+  `MPSN_ASSERT(a_convert_only_in_sync, convert_now |-> s1_sync_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_convert_only_one, convert_q |-> !convert_now, clk_i, rst_ni)
+  `MPSN_ASSERT(a_convert_sixteen_bytes, convert_now |=> convert_q [* PktBytes - 1] ##1 !convert_q,
                clk_i, rst_ni)
-  `MPSN_ASSERT(ConvertHecStrobe, convert_hec == (convert_q && at_hec), clk_i, rst_ni)
-  `MPSN_ASSERT(ConvertInStep, live && convert_q |-> s1_index_q == convert_index_q, clk_i, rst_ni)
-  `MPSN_ASSERT(RewriteNeedsConvert, rewrite_q |-> convert_q || $past(convert_crc_low), clk_i,
+  `MPSN_ASSERT(a_convert_hec_strobe, convert_hec == (convert_q && at_hec), clk_i, rst_ni)
+  `MPSN_ASSERT(a_convert_in_step, live && convert_q |-> s1_index_q == convert_index_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_rewrite_needs_convert, rewrite_q |-> convert_q || $past(convert_crc_low), clk_i,
                rst_ni)
-  `MPSN_ASSERT(DecisionAtHec, hdr_valid_i && live_q |-> live && (s1_index_q == IdxHec), clk_i,
+  `MPSN_ASSERT(a_decision_at_hec, hdr_valid_i && live_q |-> live && (s1_index_q == IdxHec), clk_i,
                rst_ni)
-  `MPSN_ASSERT(CommitExclusive, !(commit_request_q && commit_bcast_q), clk_i, rst_ni)
-  `MPSN_ASSERT(DropAtLastByte, drop |-> index == IdxCrcLow, clk_i, rst_ni)
-  `MPSN_ASSERT(HoldHostCopy, hold_valid |-> hold_host_q == hdr.host, clk_i, rst_ni)
-  `MPSN_ASSERT(CountOnlyConverted, crc_error_q |-> $past(convert_crc_low), clk_i, rst_ni)
+  `MPSN_ASSERT(a_commit_exclusive, !(commit_request_q && commit_bcast_q), clk_i, rst_ni)
+  `MPSN_ASSERT(a_drop_at_last_byte, drop |-> index == IdxCrcLow, clk_i, rst_ni)
+  `MPSN_ASSERT(a_hold_host_copy, hold_valid |-> hold_host_q == hdr.host, clk_i, rst_ni)
+  `MPSN_ASSERT(a_count_only_converted, crc_error_q |-> $past(convert_crc_low), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // A request is committed only after a good HEC, both received check bytes
@@ -504,7 +504,7 @@ module mpsn_node_ring
     high_byte_good_q <= high_byte_good;
   end
 
-  `MPSN_ASSERT(CommitOnlyVerified, commit_request_q |-> $past(both_bytes_good), clk_i, rst_ni)
+  `MPSN_ASSERT(a_commit_only_verified, commit_request_q |-> $past(both_bytes_good), clk_i, rst_ni)
 
   // Check bytes recomputed from the bytes sent, marked unless verified
   logic [8*(PktBytes-1)-1:0] sent_history_q;
@@ -527,7 +527,7 @@ module mpsn_node_ring
 
   assign check_sent = check_of(sent_history_q) ^ (verified_q ? 16'h0000 : CrcFailMark);
 
-  `MPSN_ASSERT(CheckBytesFresh, convert_crc_low |-> {sent_history_q[7:0], out_byte} == check_sent,
+  `MPSN_ASSERT(a_check_bytes_fresh, convert_crc_low |-> {sent_history_q[7:0], out_byte} == check_sent,
                clk_i, rst_ni)
 `endif
 
