@@ -156,7 +156,7 @@ module mpsn_lsafe_gl_tb;
     checks++;
     if (actual !== expected) begin
       errors++;
-      $display("ERROR: %0t: %s is %h, expected %h", $time, what, actual, expected);
+      $error("%0t: %s is %h, expected %h", $time, what, actual, expected);
     end
   endfunction
 
@@ -169,13 +169,13 @@ module mpsn_lsafe_gl_tb;
   initial begin
     #0.25;
     if (!$isunknown(irq_o) || !$isunknown(fault_o)) begin
-      $display("ERROR: irq_o %b fault_o %b known before reset, so the netlist did not start at X",
-               irq_o, fault_o);
+      $error("irq_o %b fault_o %b known before reset, so the netlist did not start at X",
+             irq_o, fault_o);
     end
     for (int laser = 0; laser < NumLasers; laser++) begin
       if (!$isunknown(laser_en_o[laser])) begin
-        $display("ERROR: laser_en_o[%0d] known before reset, so the netlist did not start at X",
-                 laser);
+        $error("laser_en_o[%0d] known before reset, so the netlist did not start at X",
+               laser);
       end
     end
   end
@@ -198,14 +198,14 @@ module mpsn_lsafe_gl_tb;
       if ($isunknown({pready_o, pslverr_o, irq_o, fault_o, laser_en_o})) begin
         unknown++;
         if (unknown <= ReportLimit) begin
-          $display("ERROR: %0t: control output unknown: pready %b pslverr %b irq %b fault %b laser_en %b",
-                   $time, pready_o, pslverr_o, irq_o, fault_o, laser_en_o);
+          $error("%0t: control output unknown: pready %b pslverr %b irq %b fault %b laser_en %b",
+                 $time, pready_o, pslverr_o, irq_o, fault_o, laser_en_o);
         end
       end else if ((laser_en_o & ~enable_allowed) != '0) begin
         early_enable++;
         if (early_enable <= ReportLimit) begin
-          $display("ERROR: %0t: laser_en_o %b high without an ENABLE (allowed %b)", $time,
-                   laser_en_o, enable_allowed);
+          $error("%0t: laser_en_o %b high without an ENABLE (allowed %b)", $time,
+                 laser_en_o, enable_allowed);
         end
       end
     end
@@ -233,7 +233,7 @@ module mpsn_lsafe_gl_tb;
     checks++;
     if (pready_o !== 1'b1) begin
       errors++;
-      $display("ERROR: %0t: pready_o %b in the access phase of %h", $time, pready_o, addr);
+      $error("%0t: pready_o %b in the access phase of %h", $time, pready_o, addr);
     end
     rdata = prdata_o;
     error = pslverr_o;
@@ -329,8 +329,8 @@ module mpsn_lsafe_gl_tb;
     checks++;
     if (edges - start_edges < Settle * TickCycles - 8) begin
       errors++;
-      $display("ERROR: laser 0 reached ON after %0d edges, before %0d ticks", edges - start_edges,
-               Settle);
+      $error("laser 0 reached ON after %0d edges, before %0d ticks", edges - start_edges,
+             Settle);
     end
 
     // An over-limit POWER sample is valid in one cycle. Its edge 4 clears
@@ -389,8 +389,8 @@ module mpsn_lsafe_gl_tb;
     if (errors == 0 && unknown == 0 && early_enable == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("ERROR: %0d failed checks, %0d unknown cycles, %0d early enables", errors, unknown,
-               early_enable);
+      $error("%0d failed checks, %0d unknown cycles, %0d early enables", errors, unknown,
+             early_enable);
       $display("TEST FAILED");
     end
     $finish;
@@ -400,7 +400,7 @@ module mpsn_lsafe_gl_tb;
     $display("NOTE    control outputs checked on %0d cycles after reset, unknown on %0d", checked,
              unknown);
     if (checked == 0) begin
-      $display("ERROR: no cycle after reset was checked");
+      $error("no cycle after reset was checked");
     end
   end
 

@@ -29,20 +29,20 @@ module mpsn_wlock_gl_tb;
   initial begin
     #0.25;
     if (u_tb.rst_ni !== 1'b1) begin
-      $display("ERROR: rst_ni asserted before the start check");
+      $error("rst_ni asserted before the start check");
     end
     if (!$isunknown(u_tb.adc_req_valid_o) || !$isunknown(u_tb.dac_valid_o) ||
         !$isunknown(u_tb.irq_o)) begin
-      $display("ERROR: adc_req_valid_o %b dac_valid_o %b irq_o %b known before reset, so the netlist did not start at X",
-               u_tb.adc_req_valid_o, u_tb.dac_valid_o, u_tb.irq_o);
+      $error("adc_req_valid_o %b dac_valid_o %b irq_o %b known before reset, so the netlist did not start at X",
+             u_tb.adc_req_valid_o, u_tb.dac_valid_o, u_tb.irq_o);
     end
     known_locked = 0;
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (!$isunknown(u_tb.locked_o[channel])) known_locked++;
     end
     if (known_locked != 0) begin
-      $display("ERROR: locked_o %b has %0d bits known before reset, so the netlist did not start at X",
-               u_tb.locked_o, known_locked);
+      $error("locked_o %b has %0d bits known before reset, so the netlist did not start at X",
+             u_tb.locked_o, known_locked);
     end
   end
 
@@ -68,9 +68,9 @@ module mpsn_wlock_gl_tb;
                       u_tb.irq_o, u_tb.locked_o})) begin
         unknown++;
         if (unknown <= ReportLimit) begin
-          $display("ERROR: %0t: control output unknown: pready %b pslverr %b adc_req_valid %b dac_valid %b irq %b locked %h",
-                   $time, u_tb.pready_o, u_tb.pslverr_o, u_tb.adc_req_valid_o,
-                   u_tb.dac_valid_o, u_tb.irq_o, u_tb.locked_o);
+          $error("%0t: control output unknown: pready %b pslverr %b adc_req_valid %b dac_valid %b irq %b locked %h",
+                 $time, u_tb.pready_o, u_tb.pslverr_o, u_tb.adc_req_valid_o,
+                 u_tb.dac_valid_o, u_tb.irq_o, u_tb.locked_o);
         end
       end
     end
@@ -88,7 +88,7 @@ module mpsn_wlock_gl_tb;
   function automatic void data_unknown(string text);
     unknown_data++;
     if (unknown_data <= ReportLimit) begin
-      $display("ERROR: %0t: %s", $time, text);
+      $error("%0t: %s", $time, text);
     end
   endfunction
 
@@ -123,7 +123,7 @@ module mpsn_wlock_gl_tb;
     $display("NOTE    data outputs checked on %0d valid cycles after reset, unknown on %0d",
              transfers, unknown_data);
     if (checked == 0) begin
-      $display("ERROR: no cycle after reset was checked");
+      $error("no cycle after reset was checked");
     end
   end
 
