@@ -191,12 +191,16 @@ Access
 
 The slave takes 32-bit word accesses. Every register and the route and scan
 list windows answer without wait states, with ``pready_o`` high in the first
-access-phase cycle. A calibration window read waits for the table's read
+access-phase cycle while the block is out of reset. An access whose setup
+phase falls in reset, so that its first access-phase cycle is the first
+cycle after reset, gets one wait state. A calibration window read waits for the table's read
 port, which the result pipeline keeps first, and ends within ``NumConv`` + 2
 wait states. A calibration window write answers without wait states. Read
-data is the value in the cycle in which ``pready_o`` is high, and a write
-takes effect at the edge that ends its access phase, so a following access
-sees it.
+data is captured at the rising edge that ends the setup phase, so a read
+returns the values that the registers held in the setup-phase cycle, and
+the refusal rules below that depend on the block's state use the values of
+that cycle too. A write takes effect at the edge that ends its access
+phase, so a following access sees it.
 
 An access ends with ``pslverr_o`` high, and has no effect, in each case
 below. A read that ends with an error returns zero.
@@ -233,7 +237,7 @@ Offset   Name                 Type  Reset        Fields
                                                  [22:16] ``NumLasers``, [28:24] ``AdcW``
 0x008    ``BUILD_DEPTH``      RO    build        [6:0] ``LockDepth``
 0x010    ``CTRL``             RW    0            [0] RUN
-0x014    ``STATUS``           RO    0x2          [0] IDLE, [1] INIT, [2] SCAN_ACTIVE, [15:8] BUSY per converter,
+0x014    ``STATUS``           RO    0x3          [0] IDLE, [1] INIT, [2] SCAN_ACTIVE, [15:8] BUSY per converter,
                                                  [23:16] FAILED per converter
 0x018    ``COMMAND``          WO    0            [7:0] CONV_RESTART per converter, reads zero
 0x01C    ``PARITY_FLIP``      RW    0            [0] ROUTE, [1] CAL
@@ -354,8 +358,11 @@ never holds more entries than the channels routed to its converter.
 ``lock_req_ready_o`` is high in every cycle out of reset except while the
 request register holds a request that cannot move on: one that needs a place
 in a full lock queue, or one that is refused or replaces a job while the
-error queue is full. With ``LockDepth`` at least the number of channels
-routed to a converter, its queue is never full.
+error queue is full. A queue takes no new entry in a cycle in which it is
+full, even when its converter takes its head in that cycle. With
+``LockDepth`` at least the number of channels routed to a converter, a
+request therefore waits for its queue only when it meets its converter
+taking the same channel's job from a full queue, and then for one cycle.
 
 Scan
 ----
@@ -472,12 +479,13 @@ the first cycle out of reset, and the next start can come in the cycle after
 it ends. Each end of conversion during a quiet period counts as SPURIOUS,
 counts as a failed conversion and restarts the period.
 
-A late end of an aborted conversion is therefore never taken as a result.
-Two cases cannot be told apart from good conversions: an end that falls
-inside a window without belonging to that conversion (a spurious end inside
-the window, or an end of a conversion that ignored its abort and ended more
-than 2 w_max + w_min + 1 cycles after its own start). Each is taken as the
-conversion's result.
+A late end of an aborted conversion that comes before the window of the
+next conversion opens is therefore never taken as a result. The next start
+comes no earlier than s + 2 w_max + 2, so such an end must come more than
+2 w_max + w_min + 1 cycles after its own start s to be taken. Two cases
+cannot be told apart from good conversions: a spurious end inside a
+window, and an end of an earlier conversion that falls inside a later
+conversion's window. Each is taken as the conversion's result.
 
 Result Pipeline
 ===============
