@@ -741,3 +741,89 @@ The findings of the plan review are listed below.
        the reference-domain CLOCK latch ("Events, Record and Interrupt").
      - ``lsafe_ls05_fault_stopped``, ``lsafe_target_clk_stop``,
        ``lsafe_reset_domains``
+
+Monitor-Converter Sequencer
+===========================
+
+The plan of the monitor-converter sequencer was reviewed in the same way
+before design work, and its findings AS-01 to AS-05 are fixed in the plan
+from which the specification (Marengo-PSN Monitor-Converter Sequencer
+Specification) was written. Section names in the Fix column are those of
+that specification.
+
+The findings of the plan review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AS-01
+     - The scan dispatched in list order and waited on a full slot. With
+       lasers 0 to 3 routed to converter 0, lasers 4 to 7 to converter 1,
+       and so on, and the list in laser order, converters 1 to 3 stood idle
+       behind converter 0's slot. The last entry went out after about 52
+       job times, against the scan bound of 17.
+     - high
+     - Each converter takes its own entries of a pass in list order, and no
+       converter's entries wait on another converter's slot. A pass ends
+       when every converter has taken its last entry ("Scan").
+     - ``adcseq_as01_scan_grouped`` (list in laser order, routes grouped by
+       converter), ``adcseq_target_scan``
+   * - AS-02
+     - A host read of the calibration window took the table's only read
+       port ahead of the pipeline. Each read added a cycle to a result, and
+       reads every third cycle broke the one-result-a-cycle and latency
+       targets.
+     - high
+     - The pipeline keeps the read port first. Only conversion results read
+       the table, at most one per converter in any 20 cycles, so a host
+       read waits at most ``NumConv`` + 2 cycles. The pipeline bound is 10
+       cycles alone and ``NumConv`` + 11 always, host reads included
+       ("Calibration Window", "Budgets and Targets").
+     - ``adcseq_as02_cal_reads`` (eight converters under full load with
+       back-to-back host reads), ``adcseq_target_pipeline``
+   * - AS-03
+     - The wavelength-lock controller times a request out and asks for the
+       channel again in its next frame. A stopped converter, not yet at
+       ``FAIL_LIMIT``, held its queue while copies of timed-out requests
+       piled up, the queue filled, the intake held ready low, and the
+       channels of healthy converters skipped their slots while the fault
+       lasted.
+     - high
+     - A channel has at most one queued job. A new request of a channel
+       whose job is still queued takes over its place and tag, and the
+       replaced request ends at once with an error response, which the
+       client drops as unmatched ("Lock Intake").
+     - ``adcseq_as03_stopped_conv`` (a converter stopped, the client timing
+       out faster than the converter fails), ``adcseq_lock_replace``
+   * - AS-04
+     - A conversion was aborted at its timeout, the converter ignored the
+       abort, and its end of conversion came after the next job had
+       started and was taken as that job's result. A ring monitor reading
+       reached the safety monitor as a laser's POWER sample, and results
+       could stay shifted by one. A spurious end mid-conversion did the
+       same.
+     - high
+     - Each converter has a window, and only an end inside it is a result.
+       An early end is an error. After an abort, an early end or a reset
+       the converter starts again only after ``CONV_MAX`` cycles with no
+       end of conversion, and failed conversions of every kind count
+       toward ``FAIL_LIMIT`` ("Failures", "Quiet Periods").
+     - ``adcseq_as04_late_ends`` (late ends after an abort, an ignored
+       abort, spurious ends before and inside the window),
+       ``adcseq_early_end``, ``adcseq_quiet_end``, ``adcseq_timeout_abort``
+   * - AS-05
+     - At ``AdcW`` 16 the mean reaches 65,535, and with an offset of -1 a
+       17-bit difference wrapped to -65,536 and clamped to 0. An
+       over-range CURRENT sample reached the safety monitor as a good 0, so
+       OVER_CURRENT could never trip.
+     - high
+     - The difference is 18 bits signed and the multiply 18 by 16 bits, in
+       two stages ("Calibration Entries", "Result Pipeline").
+     - ``adcseq_as05_cal_extremes`` (every extreme at ``AdcW`` 16),
+       ``adcseq_target_calibration``
