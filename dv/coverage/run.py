@@ -19,7 +19,7 @@ import time
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from run_tests import FAIL_LINE, PASS_LINE, read_list  # noqa: E402
 
-RTL_LISTS = ("rtl/mpsn_ctrl.f", "rtl/mpsn_node.f")
+RTL_LISTS = ("rtl/mpsn_ctrl.f", "rtl/mpsn_node.f", "rtl/mpsn_wlock.f", "rtl/mpsn_lsafe.f", "rtl/mpsn_adcseq.f")
 LEFT_OUT = "dv/coverage/left_out.txt"
 FAIL_PATTERN = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:)")
 BUILD_THREADS = 2

@@ -35,6 +35,8 @@ task automatic run_directed(string name, output bit found);
     "target_scan":        test_target_scan();
     "target_calibration": test_target_calibration();
     "target_apb":         test_target_apb();
+    "saturation":         test_saturation();
+    "edges":              test_edges();
     default:              found = 1'b0;
   endcase
 endtask
@@ -2457,4 +2459,196 @@ task automatic test_target_apb();
   expect_true(worst_cal <= NumConv + 2, $sformatf("calibration read %0d wait states", worst_cal));
   $display("SUMMARY target_apb: %0d accesses under full load, global registers and route and scan windows at most %0d wait states (target 0), calibration reads at most %0d (target NumConv + 2 = %0d)",
            count, (worst_global > worst_table) ? worst_global : worst_table, worst_cal, NumConv + 2);
+endtask
+
+// =============================================================================
+// Range edges
+// =============================================================================
+
+function automatic longint ends_so_far();
+  longint total;
+  total = 0;
+  for (int k = 0; k < NumConv; k++) total += conv_ends[k];
+  return total;
+endfunction
+
+// One end of conversion on converter k in each of the next count cycles
+task automatic ends_in_row(int k, int count);
+  @(negedge clk_i);
+  repeat (count) begin
+    conv_spurious(k);
+    @(negedge clk_i);
+  end
+endtask
+
+// FAIL_LIMIT 255 reached by ends in a quiet period, more failures while
+// FAILED, CONV_RESTART; then SPURIOUS_ENDS driven past 0xFFFF
+task automatic test_saturation();
+  int               k;
+  int               chan;
+  int               ends;
+  int               cycles;
+  longint           flood_start;
+  longint           flood;
+  longint           restart_cycle;
+  longint           cleared;
+  logic [DataW-1:0] count;
+  wait_init();
+  setup_standard(0, 16);
+  pause_run();
+  write_ok(RegFailLimit, 255);
+  resume_run();
+  k    = $urandom_range(NumConv - 1);
+  chan = channel_on(k, 0);
+
+  // Out of the reset quiet period of CONV_MAX 4,000
+  while (cycle < first_cycle + 4100) wait_cycles(16);
+  ask_good(chan, 2000, "good conversion, which clears the failure count");
+  clear_counts();
+
+  // Timeout, then 253 ends in its quiet period: 254 failures
+  conv_fault[k]       = FaultStop;
+  conv_fault_count[k] = 1;
+  ask_error(chan, 1000, "timeout");
+  ends_in_row(k, 253);
+  expect_failed(k, 1'b0, "254 failures of FAIL_LIMIT 255");
+  expect_event(EvFailed + k, 1'b0, "no FAILED event at 254 failures");
+
+  // 255th failure
+  ends_in_row(k, 1);
+  expect_failed(k, 1'b1, "255 failures reach FAIL_LIMIT 255");
+  expect_event(EvFailed + k, 1'b1, "FAILED event at 255 failures");
+
+  // Failures past the count's largest value
+  for (int block = 0; block < 3; block++) begin
+    ends_in_row(k, 100);
+    expect_failed(k, 1'b1, $sformatf("FAILED after %0d failures", 355 + 100 * block));
+  end
+  ask_error(chan, NumConv + 20, "request at the FAILED converter");
+  ends = 253 + 1 + 300;
+  expect_count(RegSpurious, ends, "SPURIOUS_ENDS counts every end in the quiet period");
+  expect_count(RegTimeouts, 1, "TIMEOUTS counts the one abort");
+
+  // CONV_RESTART returns through a quiet period with the count cleared
+  wait_cycles(window_max_tb[k] + 16);
+  restart(k);
+  restart_cycle = access_cycle();
+  expect_failed(k, 1'b0, "CONV_RESTART clears FAILED");
+  ask_good(chan, 2000, "request after CONV_RESTART");
+  expect_true(watch_start[k] >= restart_cycle + window_max_tb[k] - 1,
+              $sformatf("first start in cycle %0d, CONV_RESTART in %0d with w_max %0d", watch_start[k],
+                        restart_cycle, window_max_tb[k]));
+  conv_fault[k]       = FaultStop;
+  conv_fault_count[k] = 1;
+  ask_error(chan, 1000, "timeout after CONV_RESTART");
+  expect_failed(k, 1'b0, "one failure after CONV_RESTART");
+  wait_converter_free(k);
+  ask_good(chan, 2000, "request after the timeout");
+
+  // Every converter idle, an end every cycle on each
+  write_ok(RegSpurious, 0);
+  expect_count(RegSpurious, 0, "SPURIOUS_ENDS cleared");
+  cycles = 'hFFFF / NumConv + 256;
+  flood_start = ends_so_far();
+  for (int m = 0; m < NumConv; m++) conv_idle_end_rate[m] = 100_000;
+  wait_cycles(cycles);
+  reg_read(RegSpurious, count);
+  expect_true(count == 32'hFFFF, $sformatf("SPURIOUS_ENDS read %0h after %0d ends, saturates at 0xFFFF", count,
+                                           ends_so_far() - flood_start));
+  wait_cycles(8192);
+  reg_read(RegSpurious, count);
+  expect_true(count == 32'hFFFF, $sformatf("SPURIOUS_ENDS read %0h with ends still coming", count));
+  expect_event(EvSpurious, 1'b1, "SPURIOUS event");
+
+  // Cleared while ends still come, then counting again
+  write_ok(RegSpurious, 0);
+  cleared = access_cycle();
+  wait_cycles(8);
+  reg_read(RegSpurious, count);
+  expect_true(count > 0 && count <= NumConv * (cycle - cleared + 1),
+              $sformatf("SPURIOUS_ENDS read %0h %0d cycles after the clear", count, cycle - cleared));
+  for (int m = 0; m < NumConv; m++) conv_idle_end_rate[m] = 0;
+  flood = ends_so_far() - flood_start;
+  wait_cycles(8);
+  write_ok(RegSpurious, 0);
+  for (int i = 0; i < 3; i++) begin
+    for (int m = 0; m < NumConv; m++) conv_spurious(m);
+    wait_cycles(5);
+  end
+  expect_count(RegSpurious, 3 * NumConv, "SPURIOUS_ENDS counts again after the clear");
+  $display("SUMMARY saturation: converter %0d FAILED at the 255th consecutive failure of FAIL_LIMIT 255, still FAILED after 555, back through a quiet period of %0d cycles after CONV_RESTART; SPURIOUS_ENDS reached and held 0xFFFF through %0d ends on %0d converters and counted again after a clear",
+           k, window_max_tb[k], flood, NumConv);
+endtask
+
+// MUX bits at and above MuxW are masked; a pass of SCAN_LENGTH 0 ends at once
+task automatic test_edges();
+  int               k;
+  int               src;
+  int               top_input;
+  int               old_input;
+  int               used_input;
+  int               data;
+  bit               error;
+  longint           latency;
+  longint           samples;
+  wait_init();
+  setup_standard(0, 16);
+  pause_run();
+
+  // Route with MUX 0x3F
+  src       = NumChannels - 1;
+  k         = route_conv_tb[src];
+  top_input = NumInputs - 1;
+  old_input = route_mux_tb[src];
+  for (int other = 0; other < 192; other++) begin
+    if (other != src && source_present(other) && route_en_tb[other] && route_conv_tb[other] == k &&
+        route_mux_tb[other] == top_input) begin
+      set_route(other, 1'b0, k, top_input, 0);
+    end
+  end
+  mux_wire[k][old_input] = -1;
+  set_route(src, 1'b1, k, 'h3F, 0);
+  read_expect(route_addr(src), route_word(1'b1, k, top_input, 0), '1,
+              "MUX bits at and above MuxW read as zero, parity good");
+  source_set(src, 0.85 * real'(AdcMax));
+  resume_run();
+  wait_converter_free(k);
+  ask(src, 2000, error, data, latency);
+  used_input = watch_start_sel[k];
+  expect_true(!error, "request on the masked route answered with the error flag");
+  expect_true(used_input == top_input,
+              $sformatf("conversion on input %0d, masked MUX is %0d", used_input, top_input));
+  expect_true(abs_int(data - int'(0.85 * real'(AdcMax))) <= 8,
+              $sformatf("sample %0d of a source at %0d", data, int'(0.85 * real'(AdcMax))));
+  expect_count(RegParityErrs, 0, "no parity failure on the masked route");
+
+  // SCAN_LENGTH 0 with SCAN_PERIOD 1, then 0
+  samples = safe_count;
+  clear_counts();
+  for (int round = 0; round < 2; round++) begin
+    set_scan_run(1'b0);
+    write_ok(RegScanLength, 0);
+    write_ok(RegScanPeriod, 1 - round);
+    set_scan_run(1'b1);
+    wait_cycles(3000);
+    ask_good(channel_on(k, 0), 2000, "request while empty passes run");
+    expect_true(safe_count == samples, $sformatf("%0d safety samples from passes of SCAN_LENGTH 0",
+                                                 safe_count - samples));
+    expect_count(RegOverruns, 0, $sformatf("no late pass with SCAN_PERIOD %0d", 1 - round));
+    expect_event(EvOverrun, 1'b0, "no OVERRUN event");
+    expect_count(RegScanErrors, 0, "no error sample");
+  end
+
+  // Two entries under the same registers do make samples
+  set_scan_run(1'b0);
+  write_ok(RegScanLength, 2);
+  write_ok(RegScanPeriod, 3000);
+  set_scan_run(1'b1);
+  wait_cycles(3500);
+  set_scan_run(1'b0);
+  wait_cycles(400);
+  expect_true(safe_count - samples >= 2, $sformatf("%0d safety samples from passes of SCAN_LENGTH 2",
+                                                   safe_count - samples));
+  $display("SUMMARY edges: route of source %0d written with MUX 3F read back %0h and converted on input %0d (sample %0d); SCAN_LENGTH 0 with SCAN_PERIOD 1 and 0 for 3,000 cycles each gave 0 samples and 0 overruns, SCAN_LENGTH 2 then gave %0d samples",
+           src, top_input, used_input, data, safe_count - samples);
 endtask
