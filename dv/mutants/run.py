@@ -30,6 +30,9 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 ENABLED = os.path.join(HERE, "enabled.txt")
 TREE = ("rtl", "dv", "tools", "Makefile")
 MAX_WAIVERS = 2
+# A survivor proved equal to the RTL names its proof in the waiver column and
+# is not counted against the waivers
+PROVED = "equivalent, proved by "
 
 spec = importlib.util.spec_from_file_location("run_tests", os.path.join(ROOT, "dv", "run_tests.py"))
 run_tests = importlib.util.module_from_spec(spec)
@@ -59,10 +62,11 @@ def read_table():
             row = dict(zip(columns, fields))
             row["number"] = number
             rows.append(row)
-    waived = [row for row in rows if row["waiver"] != "-"]
+    noted = [row for row in rows if row["waiver"] != "-"]
+    waived = [row for row in noted if not row["waiver"].startswith(PROVED)]
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"{TABLE}: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
-    for row in waived:
+    for row in noted:
         if len(row["waiver"].split()) < 4:
             sys.exit(f"{TABLE}: waiver of {row['id']} gives no written reason")
     return rows
@@ -292,7 +296,7 @@ def main():
                     print(f"BASELINE {name} does not pass unchanged ({baseline[name][0]}), "
                           "so it kills nothing")
 
-    passed = failed = waived = 0
+    passed = failed = waived = proved = 0
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome, names, seconds in pool.map(
@@ -305,8 +309,13 @@ def main():
                 passed += 1
                 print(f"KILLED    {row['id']} {where} by {names} ({seconds:.1f} s)")
             elif row["waiver"] != "-" and outcome == "survived":
-                waived += 1
-                print(f"WAIVED    {row['id']} {where} survived {names}: {row['waiver']}")
+                if row["waiver"].startswith(PROVED):
+                    proved += 1
+                    label = "PROVED"
+                else:
+                    waived += 1
+                    label = "WAIVED"
+                print(f"{label:9} {row['id']} {where} survived {names}: {row['waiver']}")
             else:
                 failed += 1
                 detail = f" ({names})" if names != "-" else ""
@@ -319,6 +328,8 @@ def main():
     summary = f"{passed} passed, {failed} failed"
     if waived:
         summary += f", {waived} waived"
+    if proved:
+        summary += f", {proved} proved equivalent"
     print(summary)
     return 1 if failed else 0
 
