@@ -633,12 +633,8 @@ lookups stale only in the cycle that releases that host's reservations
 0x4D50_0102, 0x574C_0102 and 0x4C53_0102. The results are listed below,
 each with the make target that measured it. The CI figures come from one
 run of ``.ci/run`` on a clean checkout, which took 1,549 s on 8 cores.
-The throughput and the runs under byte errors and error pairs were run
-again on the 1.2 RTL and gave the figures of section Targets. The protocol
-models were run again as well (``make model``), and every check passed with
-every finding reproduced. Other figures of the network that its 1.2 change
-cannot move, such as the completion latency, are those of the sections
-above.
+Figures of the network that its 1.2 change cannot move, such as throughput
+and latency, are those of the sections above.
 
 .. list-table::
    :header-rows: 1
@@ -690,6 +686,85 @@ above.
      - ``enable_lock`` passes, 215,829 cycles with every control output
        known
      - the directed test passes, 972 cycles with every control output
+       known
+
+Release 1.3
+===========
+
+Release 1.3 adds the monitor-converter sequencer, whose results are given in
+the Marengo-PSN Monitor-Converter Sequencer Verification and the README. In
+the other three blocks the ``ID`` registers read 0x4D50_0103, 0x574C_0103
+and 0x4C53_0103, the assertion and cover statements of the network's units
+are named with the ``a_`` and ``v_`` prefixes of the newer blocks, and every
+failed check of a testbench now ends its run at once. The throughput, the
+runs under byte errors and error pairs and the protocol models were run
+again on the 1.3 RTL (``make test-long TESTS=tb_throughput``, ``make test``
+of the six error tests, ``make model``) and gave the figures of section
+Targets, and every model check passed with every finding reproduced. The CI
+figures come from one run of ``.ci/run`` on a clean checkout, which took
+3,109 s on 8 cores while two proof jobs of about two cores ran beside it.
+Two sequencer tests were left out of the coverage run after it, each
+adding no point by that run's per-test data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Check
+     - Network
+     - Wavelength-lock controller
+     - Safety monitor
+     - Converter sequencer
+   * - CI tests (``make test``)
+     - 148 passed
+     - 64 passed
+     - 64 passed
+     - 61 passed
+   * - Lint and elaboration (``make lint``, ``make elab``)
+     - 16 builds clean, the common wrappers among them
+     - 4 builds clean
+     - 3 builds clean (1, 16 and 64 lasers)
+     - 4 builds clean (default, smallest, largest, macros)
+   * - Line and branch coverage (``make coverage``)
+     - 98.6 % of lines, 97.3 % of branches
+     - 98.6 % of lines, 97.6 % of branches
+     - 99.8 % of lines, 99.0 % of branches
+     - 100.0 % of lines, 100.0 % of branches, 13 points excluded with
+       their reasons
+   * - Cover points (``make coverage``)
+     - 86 of 86 hit
+     - 129 of 130 hit, 1 waived
+     - 45 of 45 hit
+     - 82 of 82 hit
+   * - Formal proofs (``make formal``)
+     - 7 proof tasks and 5 cover tasks pass
+     - 6 proof tasks and 4 cover tasks pass
+     - 6 proof tasks and 3 cover tasks pass
+     - 9 proof tasks and 5 cover tasks pass
+   * - Mutants (``make mutants``)
+     - 29 of 30 killed, 1 waived
+     - 15 of 15 killed
+     - 15 of 15 killed
+     - 13 of 15 killed, M82 proved equivalent, M77 waived in the run and
+       proved equivalent after it
+   * - Synthesis, slow corner, 2222 ps (``make synth``)
+     - ``mpsn_ctrl`` +43.6 ps, one run
+     - not run again
+     - not run again
+     - +26.6 ps, three equal runs
+   * - Layout, WC and BC (``make pnr``)
+     - not run again
+     - not run again
+     - not run again
+     - setup +207.5/+770.5 ps, hold +68.3/+31.8 ps, proved equal
+   * - Synthesized netlist from X (``make gl-ctrl``, ``gl-wlock``,
+       ``gl-lsafe``, ``gl-adcseq``)
+     - the directed test passes, as does the node test
+       (``make pnr-gl-mpsn_node``)
+     - ``enable_lock`` passes
+     - the directed test passes, 972 cycles with every control output
+       known
+     - the directed test passes, 11,404 cycles with every control output
        known
 
 The known issues of the network follow. Those of the wavelength-lock

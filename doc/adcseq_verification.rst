@@ -1,0 +1,236 @@
+=============================================================
+Marengo-PSN Monitor-Converter Sequencer Verification
+=============================================================
+
+.. sectnum::
+
+Testbench
+=========
+
+The top-level testbench ``mpsn_adcseq_tb`` (``dv/adcseq/tb``) places
+``mpsn_adcseq`` between behavioral models of its converters, multiplexers
+and analog sources, a lock client that makes requests as the
+wavelength-lock controller does, and a sink that records the safety
+samples. The default top builds the default size. Two further tops build
+the smallest size (one converter, one channel, one laser, ``LockDepth`` 2,
+``mpsn_adcseq_tb_small``) and the largest (eight converters, 64 channels,
+64 lasers, ``AdcW`` 16, ``MuxW`` 6, ``mpsn_adcseq_tb_large``). A test is
+selected by ``+TEST``. Every DUT starts from a random two-state value drawn
+from the test seed, the first failed check ends the run, and a cycle
+watchdog ends a stalled one. Every test ends by clearing both RUN bits and
+waiting until every owed response and sample has been compared and
+``STATUS.IDLE`` reads 1, so a lost result fails the test. The API of the
+testbench is described in ``dv/adcseq/tb/README.rst``.
+
+The models are listed below.
+
+=============  =================================================================================
+Model          Behaviour
+=============  =================================================================================
+Converter      conversion time, noise, offset and gain error, and faults switched by the test:
+               a stop with no end of conversion, a late end after an abort, an ignored abort,
+               an early end and spurious ends before and inside the window
+Multiplexer    a sample taken before its settling time has passed since the select changed
+               reads a blend of the old and new inputs
+Sources        ring monitor photodiodes and laser power and current, each a slowly moving
+               value
+Lock client    at most one request a channel outstanding, any rate, valid held until the
+               transfer, a new request of a channel after its own timeout, tags made as the
+               wavelength-lock controller makes them
+Safety sink    records every sample of the safety stream
+=============  =================================================================================
+
+Reference Model and Scoreboard
+==============================
+
+The transaction-level reference model ``mpsn_adcseq_model_pkg``
+(``dv/adcseq/model``) was written from the specification without the RTL. It
+keeps its own copies of the registers, routes, calibration entries and scan
+list, predicts every register read with its error and wait states, and
+predicts every lock response and safety sample with its data, computing the
+mean of the samples that the converter model produced for the job and the
+calibration formula bit for bit. It follows each converter's window, quiet
+period and failure count from the converter port, and predicts every event
+and counter.
+
+The scoreboard ``mpsn_adcseq_sb`` checks every transaction of both client
+ports, and fails a request that gets no response or two and a sample that
+was not owed. At the converter ports it checks that no start comes during a
+conversion or a quiet period, that settling follows a select change, that
+an abort comes in cycle s + w_max + 1 and that the select holds through the
+job. It checks the latency bounds of the specification for every response
+and scan entry.
+
+Where the specification leaves timing free, the model works with windows of
+allowed cycles. Where a decision cannot be seen at the ports, such as a
+request meeting its converter's take of the same channel's job, it keeps
+both outcomes until a later result settles it. Counter and event reads and
+``irq_o`` are compared 8 cycles late, because some causes are known only
+once their result leaves.
+
+Tests
+=====
+
+The top-level tests are listed below. Each runs in ``make test`` and prints
+its figures in ``SUMMARY`` lines.
+
+==========================================  ====================================================================
+Tests                                       Check
+==========================================  ====================================================================
+``adcseq_smoke_*`` (9)                      one lock request and one scan pass at each size, three seeds
+``adcseq_random_*`` (9)                     random lock traffic, scan passes, converter faults, RUN changes,
+                                            a reset in mid-traffic and calibration reads, at each size, three
+                                            seeds
+``adcseq_lock_refusals``                    each refusal of the intake, in order
+``adcseq_lock_replace``                     a request of a queued channel, with the replaced tag answered
+                                            with an error
+``adcseq_scan_errors``                      every error class of a scan entry
+``adcseq_early_end``                        early end
+``adcseq_timeout_abort``                    no end by w_max, abort and error result
+``adcseq_quiet_end``                        end during a quiet period
+``adcseq_idle_end``                         end with no conversion in progress
+``adcseq_fail_limit``                       FAILED at ``FAIL_LIMIT``, drain and CONV_RESTART
+``adcseq_cal_parity``                       calibration entry with bad parity
+``adcseq_overrun``                          a late pass, OVERRUN and the next pass after it
+``adcseq_clamp``                            clamps at both ends
+``adcseq_apb_refusals``                     every refusal of section Access
+``adcseq_run_stop``                         ``CTRL.RUN`` cleared with jobs queued, converting and in the pipeline
+``adcseq_scan_stop``                        ``SCAN_CTRL.RUN`` cleared in mid-pass, and a restart from the
+                                            first entry
+``adcseq_as01_scan_grouped``                AS-01, list in laser order with routes grouped by converter
+``adcseq_as02_cal_reads``                   AS-02, host calibration reads under full result load
+``adcseq_as03_stopped_conv``                AS-03, a stopped converter with the client timing out faster than
+                                            the converter fails
+``adcseq_as04_late_ends``                   AS-04, late ends after aborts, ignored aborts and spurious ends
+``adcseq_as05_cal_extremes``                AS-05, calibration extremes at ``AdcW`` 16
+``adcseq_reset_mid``                        a reset in mid-traffic
+``adcseq_reset_first``                      an APB access and a lock request in the first cycle after reset
+``adcseq_target_*`` (8)                     the targets of section Targets
+``adcseq_system``                           the system test of section System Test
+``adcseq_conv_1``, ``_2``                   converter controller unit testbench
+``adcseq_*_props_*`` (5)                    concurrent forms of the proved properties (section Formal Proofs)
+==========================================  ====================================================================
+
+System Test
+===========
+
+``adcseq_system`` (``dv/adcseq/sys``) connects the wavelength-lock
+controller, the sequencer and the safety monitor, the sequencer's lock
+ports straight to the controller's ADC ports and its safety stream straight
+to the monitor's sample port. Behind the sequencer's three converters sit
+multiplexer and converter models, a ring model whose monitor power is a
+Lorentzian of the heater code, and laser models of power and bias current.
+The test programs the three blocks through their APB ports. All four
+channels reach LOCKED and the six lasers run ON with no fault. Converter 2
+is then stopped. It enters FAILED, its channel 3 enters FAULT with reason
+ADC, and lasers 4 and 5, which are scanned only on it, enter FAULT with
+NO_SAMPLE alone, while channels 0 to 2 stay LOCKED and lasers 0 to 3 stay
+ON for three more sample timeout periods. Every lock request is answered
+exactly once. The checks use only the three specifications.
+
+Formal Proofs
+=============
+
+The proofs are run by ``make formal`` and described in
+``dv/formal/README.rst``. Each property is also written as concurrent SVA
+and runs in the simulator under ``make test``. The tasks are listed below.
+
+====================  ========================  ==============================================================
+Task                  Unit                      Property
+====================  ========================  ==============================================================
+adcseq_conv           converter controller      one conversion in flight, no start in quiet or FAILED, abort
+                                                at its cycle, no result overwritten, every result of a taken
+                                                job, at most ``LOCK_SHARE`` lock jobs taken while a safety
+                                                job waits (unbounded)
+adcseq_conv_wait      converter controller      a waiting safety job taken within 93 cycles at the proof's
+                                                configuration (unbounded)
+adcseq_cal_conv1      result pipeline           every popped result leaves exactly once, on its port, within
+adcseq_cal_conv2                                7 cycles, and a waiting result is picked within ``NumConv`` + 1
+                                                cycles, at one and two converters (unbounded)
+adcseq_regs           register block            no refused access changes a register, and every access
+                                                answers within its bound (unbounded)
+adcseq_lock_chan2     lock intake               every transferred request leaves exactly once, as a taken job
+adcseq_lock_chan3                               or an error result with its own tag, a replaced request with
+                                                the replaced tag, at most one queued job a channel, and ready
+                                                low only as the specification allows, at two and three
+                                                channels
+adcseq_scan           scan                      every dispatched entry leaves exactly once, in list order for
+adcseq_scan_len4                                each converter, and passes never overlap, over the whole list
+                                                and over lengths up to 4
+====================  ========================  ==============================================================
+
+Each task has a cover task that reaches the proved events. The sizes,
+engines, depths and times are given in ``dv/formal/README.rst``.
+
+Coverage and Mutants
+====================
+
+``make coverage`` measures the sequencer's RTL at 100.0 % of its lines and
+100.0 % of its branches over the CI tests, with 13 points excluded in
+``dv/coverage/exclusions.txt``, each with its reason (the body of a constant
+function run only at elaboration, and the return arms of a function that
+the coverage simulator does not count). The slower random seeds and one
+property test seed are left out of the coverage run for time, as
+``dv/coverage/left_out.txt`` lists, and still run in ``make test``. Every one
+of the 82 cover points of the bind files ``dv/coverage/mpsn_cover_adcseq_*``
+is hit: job kinds, every error case, the choices of the job choice rule and
+of the round robin, replacement, OVERRUN, FAILED and restart, both clamp
+ends and parity errors of both tables among them.
+
+The 15 mutant rows M69 to M83 are described in ``dv/mutants/README.rst``. 13
+are killed by tests, and M77 and M82 survive every test and are proved
+equivalent to the unchanged RTL.
+
+Targets
+=======
+
+The targets of the specification (section Budgets and Targets) and the
+figures measured are listed in the README, each with the make target that
+measured it.
+
+Known Issues
+============
+
+Every known weakness of the block's verification is listed below with its
+reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Undetectable ends
+     - An end of conversion that falls inside a window without belonging
+       to that conversion is taken as its result, as the specification
+       states. ``adcseq_as04_late_ends`` meets one such case and counts it.
+   * - Job choice checked one way
+     - The scoreboard checks that a safety job is taken while a lock job
+       waits and the share is not used up, but not the converse, because
+       the safety slot cannot be seen at the ports. Starvation of the
+       safety jobs shows in the scan bound, which is checked for every
+       entry.
+   * - Safety first at FAILED
+     - That a FAILED converter ends its safety jobs before its lock jobs is
+       proved on the converter controller (adcseq_conv) but not checked at
+       the top level.
+   * - Latency alone
+     - The bound of 10 cycles for a result when no other result waits is
+       measured by ``adcseq_target_pipeline`` and ``adcseq_as02_cal_reads``,
+       while the scoreboard checks only the bound of ``NumConv`` + 11.
+   * - Scan passes after a stop
+     - After a scan stop with entries possibly left in slots, the next pass
+       is marked uncertain, its OVERRUN range widens and the scan bound is
+       not checked for it.
+   * - Mostly errors at the smallest size
+     - With one converter, which random faults often put in FAILED, about
+       20 % of the lock results and 5 % of the safety results of the
+       smallest size's random tests are good samples.
+   * - One formula
+     - The expected values of ``adcseq_as05_cal_extremes`` and
+       ``adcseq_target_calibration`` come from the model's formula, and no
+       second implementation of it is run.
+   * - First edge after a power-on reset
+     - The scoreboard and the safety sink skip the first clock edge of a
+       run, because the block's random start values are cleared by its
+       reset only at that edge in the simulator.

@@ -1,9 +1,10 @@
 # Marengo-PSN
 
 Marengo-PSN is a packetized instrument-access network for the electronic die
-of a silicon-photonics engine, with two companion blocks: one locks microring
-resonances to their laser lines, and one keeps every laser of the engine's
-laser array inside its safe limits. The controller `mpsn_ctrl` takes read, write,
+of a silicon-photonics engine, with three companion blocks: one locks
+microring resonances to their laser lines, one keeps every laser of the
+engine's laser array inside its safe limits, and one sequences the shared
+monitor converters for both. The controller `mpsn_ctrl` takes read, write,
 read-modify-write, poll and broadcast requests from an APB4 slave, an IEEE
 1149.1 TAP and a command-list sequencer, and drives four byte-wide rings of
 up to 64 ring nodes `mpsn_node` each. Every node reaches heater DACs, bias
@@ -68,6 +69,35 @@ stopped core or reference clock turns every laser off.
  interlock -->| catcher ---+                                           v                  |
  ref_clk_i -->| clock monitor: CLOCK latch (ref domain) ----> output gates --------------+--> laser_en_o
               |                                                        +----------------+--> fault_o
+              +--------------------------------------------------------------------------+
+```
+
+The monitor-converter sequencer `mpsn_adcseq` is a block of its own too. It
+drives the engine's shared monitor converters and their input multiplexers,
+answers the wavelength-lock controller's tagged ADC requests on a port that
+connects straight to that block's ADC port, and streams a paced scan of
+every laser's power and bias current to the safety monitor's sample port.
+Each conversion is routed to a converter and multiplexer input, settled,
+timed against a window, averaged and calibrated, and every request ends in
+exactly one result, an error result where a converter stops, ends out of
+turn or a table entry is corrupted.
+
+```
+              +------------------------------ mpsn_adcseq ------------------------------+
+ APB4 ------->| registers, windows, events, counters ----> route table (parity)  irq_o -+--> irq_o
+              |      |                                      |            |                |
+ lock req --->| lock intake: checks, queue per converter, --+            |                |
+              |   replacement, error queue ----------+      |            |                |
+              | scan: list, classifier, pass timer, -+------+            |                |
+              |   slot per converter, error queue    |                   |                |
+              |            | jobs                    | error results     |                |
+              |            v                         |                   |                |
+ conv k <---->| controller k: choice, settle, window,|                   |                |
+  sel, start, |   abort, quiet, average, FAILED ---> result register     |                |
+  abort, eoc  |                                      v                   |                |
+              | result pipeline: round robin, calibration table, difference, multiply,     |
+              |   round and clamp --------------------------------------+-----------------+--> lock rsp
+              |                                                         +-----------------+--> safety samples
               +--------------------------------------------------------------------------+
 ```
 
@@ -136,31 +166,56 @@ The laser-array safety monitor has these features:
   first-fault record with a cycle timestamp, sticky events, saturating
   counters, and 1 to 64 lasers.
 
+The monitor-converter sequencer has these features:
+
+- Up to 8 converters with multiplexers of up to 64 inputs, 64 lock
+  channels and 64 lasers, samples of 10 to 16 bits.
+- A route per source (lock channel, laser POWER, laser CURRENT) with
+  enable, converter, multiplexer input, averaging count of 1 to 8 and
+  parity, and a 256-entry calibration table of offset and Q2.14 gain with
+  parity on register-file macros.
+- A lock queue per converter with at most one queued job a channel, where
+  a new request of a queued channel takes over its place and tag and the
+  replaced request ends at once with an error response.
+- A scan list of 128 entries paced by `SCAN_PERIOD`, in which each
+  converter takes its own entries in list order without waiting on
+  another's, with OVERRUN for a late pass.
+- A window per converter, abort at its end, quiet periods after every
+  failure, FAILED after `FAIL_LIMIT` consecutive failures and
+  CONV_RESTART, so that no end of conversion outside its window is
+  delivered as a good sample.
+- One result a cycle through a pipelined calibration (18-bit difference,
+  18 by 16 multiply, rounding half up, clamp), sticky events with a masked
+  level interrupt and saturating counters.
+
 The packet format, ports, register map and ordering rules are specified in
 `doc/interface.rst`; `doc/architecture.rst` describes the design as built,
-`doc/design_review.rst` the review findings of the three blocks and what
+`doc/design_review.rst` the review findings of the four blocks and what
 covers each, and `doc/verification.rst` the testbenches, targets and known
 issues.
 The C register header is `sw/mpsn_regs.h`. The wavelength-lock controller
 has its own specification (`doc/wlock_interface.rst`), architecture note
 (`doc/wlock_architecture.rst`), verification document
 (`doc/wlock_verification.rst`) and register header (`sw/mpsn_wlock_regs.h`),
-and so has the safety monitor (`doc/lsafe_interface.rst`,
+and so have the safety monitor (`doc/lsafe_interface.rst`,
 `doc/lsafe_architecture.rst`, `doc/lsafe_verification.rst`,
-`sw/mpsn_lsafe_regs.h`).
+`sw/mpsn_lsafe_regs.h`) and the converter sequencer
+(`doc/adcseq_interface.rst`, `doc/adcseq_architecture.rst`,
+`doc/adcseq_verification.rst`, `sw/mpsn_adcseq_regs.h`).
 
 ## Release
 
-This is release 1.2: the instrument network, the wavelength-lock
-controller and the laser-array safety monitor. The three `ID` registers
-read 0x4D50_0102 (network, checked by `tb_release_id`), 0x574C_0102
-(wavelength-lock controller, checked by `wlock_regs`) and 0x4C53_0102
-(safety monitor, checked by `lsafe_regs`), each block code with major
-release 1 and minor release 2. Release 1.2 adds the safety monitor and
-fixes the review findings of release 1.1 in the other two blocks: a TAP
-reset no longer holds back the other hosts, and the wavelength-lock sweep,
-loss-of-lock and DAC port rules changed as `doc/design_review.rst` lists.
-The layout sign-off of each block is listed in `syn/README.rst`.
+This is release 1.3: the instrument network, the wavelength-lock
+controller, the laser-array safety monitor and the monitor-converter
+sequencer. The four `ID` registers read 0x4D50_0103 (network, checked by
+`tb_release_id`), 0x574C_0103 (wavelength-lock controller, checked by
+`wlock_regs`), 0x4C53_0103 (safety monitor, checked by `lsafe_regs`) and
+0x4153_0103 (converter sequencer, checked by `adcseq_apb_refusals` and
+`adcseq_reset_first`), each block code with major release 1 and minor
+release 3. Release 1.3 adds the converter sequencer, names the network's
+assertions with the prefixes of the newer blocks, and ends every test at its
+first failed check. The layout sign-off of each block is listed in
+`syn/README.rst`.
 
 ## Building and testing
 
@@ -172,14 +227,17 @@ make -j2 --output-sync=target coverage lint test elab mutants formal
 
 The command runs line and branch coverage with the test plan's cover points
 beside lint on every build, the unit and top-level tests, the elaboration
-check, the mutants and the formal proofs of the three blocks, two targets
-at a time. It took 26 minutes (1,549 s) on 8 cores and needs about 16 GB of
-memory. Other
-targets: `make model` (protocol models), `make test-long` (long tests,
-throughput), `make synth` (full-size synthesis), `make gl-ctrl`,
-`make gl-wlock` and `make gl-lsafe` (tests on the synthesized controller,
-wavelength-lock controller and safety monitor) and `make pnr` (layout,
-equivalence and gate-level tests of the units). The tools that run each step, their
+check, the mutants and the formal proofs of the four blocks, two targets
+at a time. It took 52 minutes (3,109 s) on 8 cores, with two proof jobs of
+about two cores running beside it, which is above the converter sequencer's
+CI target of 45 minutes; a run on an otherwise idle machine was not made.
+It needs about 16 GB of
+memory. Other targets: `make model` (protocol models), `make test-long`
+(long tests, throughput), `make synth` (full-size synthesis), `make gl-ctrl`,
+`make gl-wlock`, `make gl-lsafe` and `make gl-adcseq` (tests on the
+synthesized controller, wavelength-lock controller, safety monitor and
+converter sequencer) and `make pnr` (layout, equivalence and gate-level
+tests of the units). The tools that run each step, their
 versions and their options are listed in `tools/README.rst`, and the layout
 flow in `syn/README.rst`.
 
@@ -196,8 +254,8 @@ of this release.
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
-| Unit and top-level tests of the three blocks | all pass | 276 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor) | `make test` |
-| Line and branch coverage of the RTL | 90 % | 98.7 % of lines, 97.6 % of branches of the three blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
+| Unit and top-level tests of the four blocks | all pass | 337 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor, 61 of the converter sequencer) | `make test` |
+| Line and branch coverage of the RTL | 90 % | 98.9 % of lines, 97.9 % of branches of the four blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | all 86 hit | `make coverage` |
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
@@ -258,6 +316,33 @@ lasers.
 | Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +156.9/+310.9 ps, hold +57.1/+26.4 ps, routed netlist proved equal | `make pnr-unit-mpsn_lsafe` |
 | Synthesized block from unknown state, directed test | control outputs known and every `laser_en_o` low after reset, test passes | passed, 972 cycles checked, none unknown | `make gl-lsafe` |
 
+The converter sequencer's figures were measured on the RTL of this release,
+each by the make target named beside it. Targets are those of its
+specification, at the default size unless the item names another, and the
+testbench's converter models take 30 to 40 cycles a conversion unless a test
+sets other times.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| End of conversion to client port, with calibration reads running | at most 10 cycles when no other result waits, `NumConv` + 11 always | 7 cycles alone (4,720 reads running), 9 under load (15); 7 at 8 converters with reads back to back (19) | `make test TESTS="adcseq_target_pipeline adcseq_as02_cal_reads"` |
+| Result pipeline rate | one result a cycle sustained | no cycle without a result while one waited, 12,000 results at 8 converters | `make test TESTS=adcseq_as02_cal_reads` |
+| Converter use | next start within 3 cycles of the previous end, plus `SETTLE` on a select change | 2 cycles, `SETTLE` + 2 | `make test TESTS=adcseq_target_restart` |
+| Exactly once through stops, spurious ends, parity errors, RUN changes and failures | one response a request, one sample a dispatched entry | 7,262 responses to 7,262 requests, 469 samples, nothing owed | `make test TESTS=adcseq_target_once` |
+| Timeout | abort in cycle s + w_max + 1, error result within `NumConv` + 11 | 32 of 32 aborts in that cycle, every result within 9 cycles | `make test TESTS=adcseq_target_timeout` |
+| Wrong samples | no end outside its window or in a quiet period delivered as good | none through 22 rounds of late ends, ignored aborts and early ends | `make test TESTS=adcseq_as04_late_ends` |
+| Lock latency, `LOCK_SHARE` 1 and 3 | within (q + 2 + ⌈(q+1)/`LOCK_SHARE`⌉) J + `NumConv` + 14 | every response within, worst 0.74 and 0.81 of its bound, q up to 7 | `make test TESTS=adcseq_target_latency` |
+| Scan, default size and registers, 32 channels requesting | bound (m (`LOCK_SHARE` + 1) + 1) J, no late pass | last entry 825 cycles after the pass start (986), no late pass | `make test TESTS=adcseq_target_scan` |
+| Calibration, `AdcW` 16 | every sample equal to the formula | 1,826 responses and 1,345 samples equal, 14 extremes equal, 10 of them clamped | `make test TESTS="adcseq_target_calibration adcseq_as05_cal_extremes"` |
+| APB wait states | 0 on global registers, at most `NumConv` + 2 on calibration reads | 0, 5 | `make test TESTS=adcseq_target_apb` |
+| System test with the other two blocks | channels LOCKED and lasers ON, only the lasers of a stopped converter fault with NO_SAMPLE | as stated, 1,670 lock requests answered once each | `make test TESTS=adcseq_system` |
+| Full-size synthesis, slow corner | 2222 ps | +26.6 ps worst setup slack, three equal runs | `make synth-mpsn_adcseq` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +207.5/+770.5 ps, hold +68.3/+31.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_adcseq` |
+| Line and branch coverage | 90 % | 100.0 % of lines, 100.0 % of branches, 13 points excluded with their reasons | `make coverage` |
+| Cover points | every point hit or waived with a reason | all 82 hit | `make coverage` |
+| Formal proofs | all proved | 9 unbounded proof tasks and 5 cover tasks pass: exactly once through the intake, scan and pipeline, one conversion in flight, no result overwritten, a bounded safety wait, the access rules | `make formal` |
+| Mutants | all killed, at most two waived | 13 of 15 killed, M77 and M82 proved equivalent (`dv/mutants/README.rst`) | `make mutants` |
+| Synthesized block from unknown state, directed test | control outputs known from reset, test passes | passed, 11,404 cycles checked, none unknown | `make gl-adcseq` |
+
 Layout, equivalence and gate-level results of the node and of the
 controller's units are in `syn/README.rst` (`make pnr`). Every unit routes
 with no DRC violation and no negative slack at either corner, and every
@@ -266,11 +351,12 @@ by unit, not whole.
 
 ## Known issues
 
-Every feature of the three blocks is built. The known issues of the network
+Every feature of the four blocks is built. The known issues of the network
 are listed in `doc/verification.rst`, those of the wavelength-lock
-controller in `doc/wlock_verification.rst` and those of the safety monitor
-in `doc/lsafe_verification.rst`, each in section Known Issues. The main
-ones are these:
+controller in `doc/wlock_verification.rst`, those of the safety monitor in
+`doc/lsafe_verification.rst` and those of the converter sequencer in
+`doc/adcseq_verification.rst`, each in section Known Issues. The main ones
+are these:
 
 - A wavelength-lock resonance jump between FWHM/2 and 7/8 FWHM leaves
   LOCKED by the unlock rule and is pulled back by the servo without a new
@@ -278,10 +364,16 @@ ones are these:
   this, and larger jumps re-acquire within `LOSS_COUNT` + 1 updates.
 - The wavelength-lock controller meets the clock in synthesis by +22.3 ps.
   Its layout keeps +229.5 ps at WC.
-- The routed netlists of the wavelength-lock controller and the safety
-  monitor are proved equal with the checker's check for glitches on clocks
-  and resets off, and the safety monitor's crossings between its two clocks
-  are not checked by the proof.
+- The routed netlists of the wavelength-lock controller, the safety
+  monitor and the converter sequencer are proved equal with the checker's
+  check for glitches on clocks and resets off, and the safety monitor's
+  crossings between its two clocks are not checked by the proof.
+- The converter sequencer takes an end of conversion that falls inside a
+  window without belonging to that conversion as its result, as its
+  specification states (section Quiet Periods).
+- The converter sequencer meets the clock in synthesis by +26.6 ps, on the
+  path to `lock_req_ready_o`, its one output not driven by a flop. Its
+  layout keeps +207.5 ps at WC.
 - The safety monitor's model predicts no cycle for the CLOCK and REF_CLOCK
   watches. Its clock tests check the specification's bounds instead, and
   asynchronous edges closer than 15 % of a period to a clock edge are not
