@@ -166,7 +166,7 @@ Coverage and Mutants
 ====================
 
 ``make coverage`` measures the sequencer's RTL at 100.0 % of its lines and
-100.0 % of its branches over the CI tests, with 13 points excluded in
+100.0 % of its branches over the CI tests, with 11 points excluded in
 ``dv/coverage/exclusions.txt``, each with its reason (the body of a constant
 function run only at elaboration, and the return arms of a function that
 the coverage simulator does not count). The slower random seeds and one

@@ -729,7 +729,7 @@ adding no point by that run's per-test data.
      - 98.6 % of lines, 97.3 % of branches
      - 98.6 % of lines, 97.6 % of branches
      - 99.8 % of lines, 99.0 % of branches
-     - 100.0 % of lines, 100.0 % of branches, 13 points excluded with
+     - 100.0 % of lines, 100.0 % of branches, 11 points excluded with
        their reasons
    * - Cover points (``make coverage``)
      - 86 of 86 hit

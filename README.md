@@ -337,7 +337,7 @@ sets other times.
 | System test with the other two blocks | channels LOCKED and lasers ON, only the lasers of a stopped converter fault with NO_SAMPLE | as stated, 1,670 lock requests answered once each | `make test TESTS=adcseq_system` |
 | Full-size synthesis, slow corner | 2222 ps | +26.6 ps worst setup slack, three equal runs | `make synth-mpsn_adcseq` |
 | Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +207.5/+770.5 ps, hold +68.3/+31.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_adcseq` |
-| Line and branch coverage | 90 % | 100.0 % of lines, 100.0 % of branches, 13 points excluded with their reasons | `make coverage` |
+| Line and branch coverage | 90 % | 100.0 % of lines, 100.0 % of branches, 11 points excluded with their reasons | `make coverage` |
 | Cover points | every point hit or waived with a reason | all 82 hit | `make coverage` |
 | Formal proofs | all proved | 9 unbounded proof tasks and 5 cover tasks pass: exactly once through the intake, scan and pipeline, one conversion in flight, no result overwritten, a bounded safety wait, the access rules | `make formal` |
 | Mutants | all killed, at most two waived | 13 of 15 killed, M77 and M82 proved equivalent (`dv/mutants/README.rst`) | `make mutants` |
