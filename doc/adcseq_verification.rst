@@ -90,6 +90,10 @@ Tests                                       Check
 ``adcseq_quiet_end``                        end during a quiet period
 ``adcseq_idle_end``                         end with no conversion in progress
 ``adcseq_fail_limit``                       FAILED at ``FAIL_LIMIT``, drain and CONV_RESTART
+``adcseq_failed_safety_first``              a FAILED converter's safety job ahead of every lock job queued
+                                            with it, though fewer than ``LOCK_SHARE`` lock jobs have gone
+                                            since its last safety job, errors of both kinds, no start while
+                                            FAILED and good samples after CONV_RESTART, on three converters
 ``adcseq_cal_parity``                       calibration entry with bad parity
 ``adcseq_overrun``                          a late pass, OVERRUN and the next pass after it
 ``adcseq_clamp``                            clamps at both ends
@@ -211,9 +215,15 @@ reason.
        safety jobs shows in the scan bound, which is checked for every
        entry.
    * - Safety first at FAILED
-     - That a FAILED converter ends its safety jobs before its lock jobs is
-       proved on the converter controller (adcseq_conv) but not checked at
-       the top level.
+     - ``adcseq_failed_safety_first`` checks the order for the jobs that
+       wait together in the cycle in which the converter enters FAILED.
+       The cycle in which a later scan entry reaches the slot is not seen
+       at the ports, so the order of the jobs that meet afterwards, while
+       the converter stays FAILED, is proved on the converter controller
+       (adcseq_conv) but not checked at the top level. The test takes the
+       scan bound as the latest cycle in which a pass's entry enters an
+       empty slot, and takes a converter's results to leave the result
+       pipeline in the order in which it picks them.
    * - Latency alone
      - The bound of 10 cycles for a result when no other result waits is
        measured by ``adcseq_target_pipeline`` and ``adcseq_as02_cal_reads``,

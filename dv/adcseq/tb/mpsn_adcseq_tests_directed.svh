@@ -6,38 +6,39 @@
 task automatic run_directed(string name, output bit found);
   found = 1'b1;
   case (name)
-    "lock_refusals":      test_lock_refusals();
-    "lock_replace":       test_lock_replace();
-    "scan_errors":        test_scan_errors();
-    "early_end":          test_early_end();
-    "timeout_abort":      test_timeout_abort();
-    "quiet_end":          test_quiet_end();
-    "idle_end":           test_idle_end();
-    "fail_limit":         test_fail_limit();
-    "cal_parity":         test_cal_parity();
-    "overrun":            test_overrun();
-    "clamp":              test_clamp();
-    "apb_refusals":       test_apb_refusals();
-    "run_stop":           test_run_stop();
-    "scan_stop":          test_scan_stop();
-    "as01_scan_grouped":  test_as01_scan_grouped();
-    "as02_cal_reads":     test_as02_cal_reads();
-    "as03_stopped_conv":  test_as03_stopped_conv();
-    "as04_late_ends":     test_as04_late_ends();
-    "as05_cal_extremes":  test_as05_cal_extremes();
-    "reset_mid":          test_reset_mid();
-    "reset_first":        test_reset_first();
-    "target_pipeline":    test_target_pipeline();
-    "target_restart":     test_target_restart();
-    "target_once":        test_target_once();
-    "target_timeout":     test_target_timeout();
-    "target_latency":     test_target_latency();
-    "target_scan":        test_target_scan();
-    "target_calibration": test_target_calibration();
-    "target_apb":         test_target_apb();
-    "saturation":         test_saturation();
-    "edges":              test_edges();
-    default:              found = 1'b0;
+    "lock_refusals":       test_lock_refusals();
+    "lock_replace":        test_lock_replace();
+    "scan_errors":         test_scan_errors();
+    "early_end":           test_early_end();
+    "timeout_abort":       test_timeout_abort();
+    "quiet_end":           test_quiet_end();
+    "idle_end":            test_idle_end();
+    "fail_limit":          test_fail_limit();
+    "failed_safety_first": test_failed_safety_first();
+    "cal_parity":          test_cal_parity();
+    "overrun":             test_overrun();
+    "clamp":               test_clamp();
+    "apb_refusals":        test_apb_refusals();
+    "run_stop":            test_run_stop();
+    "scan_stop":           test_scan_stop();
+    "as01_scan_grouped":   test_as01_scan_grouped();
+    "as02_cal_reads":      test_as02_cal_reads();
+    "as03_stopped_conv":   test_as03_stopped_conv();
+    "as04_late_ends":      test_as04_late_ends();
+    "as05_cal_extremes":   test_as05_cal_extremes();
+    "reset_mid":           test_reset_mid();
+    "reset_first":         test_reset_first();
+    "target_pipeline":     test_target_pipeline();
+    "target_restart":      test_target_restart();
+    "target_once":         test_target_once();
+    "target_timeout":      test_target_timeout();
+    "target_latency":      test_target_latency();
+    "target_scan":         test_target_scan();
+    "target_calibration":  test_target_calibration();
+    "target_apb":          test_target_apb();
+    "saturation":          test_saturation();
+    "edges":               test_edges();
+    default:               found = 1'b0;
   endcase
 endtask
 
@@ -77,6 +78,18 @@ longint log_start [NumConv][$];
 int     log_sel   [NumConv][$];
 longint log_eoc   [NumConv][$];
 longint log_abort [NumConv][$];
+
+// Lock requests of the logged window, each with its response
+typedef struct {
+  int     chan;
+  int     tag;
+  longint xfer;
+  longint rsp;
+  bit     error;
+  int     data;
+} lock_log_t;
+
+lock_log_t log_lock[$];
 
 function automatic bit out_of_reset();
   return rst_ni === 1'b1 && cycle >= first_cycle;
@@ -141,6 +154,31 @@ always @(posedge clk_i) begin
   end
 end
 
+always @(posedge clk_i) begin
+  if (log_on && out_of_reset()) begin
+    if (lock_rsp_valid_o === 1'b1) begin
+      foreach (log_lock[i]) begin
+        if (log_lock[i].tag == int'(lock_rsp_tag_o) && log_lock[i].rsp < 0) begin
+          log_lock[i].rsp   = cycle;
+          log_lock[i].error = lock_rsp_error_o === 1'b1;
+          log_lock[i].data  = int'(lock_rsp_data_o);
+          break;
+        end
+      end
+    end
+    if (lock_req_valid_i === 1'b1 && lock_req_ready_o === 1'b1) begin
+      lock_log_t entry;
+      entry.chan  = int'(lock_req_chan_i);
+      entry.tag   = int'(lock_req_tag_i);
+      entry.xfer  = cycle;
+      entry.rsp   = -1;
+      entry.error = 1'b0;
+      entry.data  = 0;
+      log_lock.push_back(entry);
+    end
+  end
+end
+
 task automatic log_clear();
   for (int k = 0; k < NumConv; k++) begin
     log_start[k].delete();
@@ -148,6 +186,7 @@ task automatic log_clear();
     log_eoc[k].delete();
     log_abort[k].delete();
   end
+  log_lock.delete();
 endtask
 
 // =============================================================================
@@ -884,6 +923,310 @@ task automatic test_fail_limit();
   expect_true(watch_start[k] >= restart_cycle + window_max_tb[k] - 1,
               $sformatf("first start in cycle %0d, CONV_RESTART in %0d with w_max %0d", watch_start[k],
                         restart_cycle, window_max_tb[k]));
+endtask
+
+// =============================================================================
+// FAILED converter: safety jobs first
+// =============================================================================
+
+// Index in safe_log of the first POWER sample of a laser after a cycle, or -1
+function automatic int sample_after(int laser, longint after);
+  foreach (safe_log[i]) begin
+    if (safe_log[i].laser == laser && !safe_log[i].kind && safe_log[i].cycle > after) return i;
+  end
+  return -1;
+endfunction
+
+function automatic bit good_lock_after(const ref int chans[$], longint after);
+  foreach (log_lock[i]) begin
+    if (log_lock[i].chan inside {chans} && log_lock[i].rsp > after && !log_lock[i].error) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic wait_channels_quiet(const ref int chans[$], int limit);
+  longint start;
+  bit     live;
+  start = cycle;
+  do begin
+    live = 1'b0;
+    foreach (chans[i]) if (lock_live[chans[i]]) live = 1'b1;
+    if (live) wait_cycles(8);
+    if (cycle - start > limit) fail($sformatf("channels %p still owed a response after %0d cycles", chans, limit));
+  end while (live);
+endtask
+
+task automatic wait_safety_done(int limit);
+  longint start;
+  start = cycle;
+  while (u_sb.safety_open() != 0) begin
+    wait_cycles(8);
+    if (cycle - start > limit) fail($sformatf("%0d scan entries still owed a sample after %0d cycles",
+                                              u_sb.safety_open(), limit));
+  end
+endtask
+
+// One round at converter k, which fails on lock jobs alone because fewer
+// than LOCK_SHARE of them go after its last safety job. A converting
+// controller takes no job, so a lock job transferred two cycles before the
+// abort into FAILED is still queued then, and the pass's entry is in the
+// slot once the scan bound has passed since the pass start.
+task automatic failed_round(int k, int laser, int fail_limit, int share, int settle, int hold, inout int pairs,
+                           inout int worst_wait, output int waiting, output longint safety_latency);
+  int     chans[$];
+  int     safety_input;
+  int     wmax;
+  int     bound;
+  int     stuck_chan;
+  int     stuck_sel;
+  int     safety_index;
+  int     failed_lock;
+  int     failed_safety;
+  int     good_lock;
+  int     good_safety;
+  bit     short_checked;
+  bit     safety_taken;
+  longint start;
+  longint pass_start;
+  longint failed_at;
+  longint restart_at;
+  longint stuck_start;
+  longint stuck_out;
+  longint safety_out;
+  longint first_after;
+  wmax         = window_max_tb[k];
+  safety_input = route_mux_tb[64 + laser];
+  for (int c = 0; c < NumChannels; c++) if (route_en_tb[c] && route_conv_tb[c] == k) chans.push_back(c);
+
+  // Traffic on the other converters only
+  for (int c = 0; c < NumChannels; c++) lock_enable[c] = route_en_tb[c] && route_conv_tb[c] != k;
+  wait_channels_quiet(chans, 20_000);
+
+  // A safety job last, so that no lock job counts toward the share
+  safe_log.delete();
+  set_scan_run(1'b1);
+  start = access_cycle();
+  while (sample_after(laser, start) < 0) begin
+    wait_cycles(4);
+    if (cycle - start > 6000) fail($sformatf("converter %0d: no sample of laser %0d after the scan started", k, laser));
+  end
+  expect_true(!safe_log[sample_after(laser, start)].error,
+              $sformatf("converter %0d: sample of laser %0d with the error flag before the faults", k, laser));
+  set_scan_run(1'b0);
+  wait_safety_done(20_000);
+
+  // Every conversion stuck, lock jobs first, then a pass
+  log_clear();
+  safe_log.delete();
+  log_on              = 1'b1;
+  conv_fault[k]       = FaultStop;
+  conv_fault_count[k] = -1;
+  start               = watch_starts[k];
+  foreach (chans[i]) lock_enable[chans[i]] = 1'b1;
+  while (watch_starts[k] == start) @(negedge clk_i);
+  set_scan_run(1'b1);
+  pass_start = access_cycle() + 1;
+
+  // FAILED at the FAIL_LIMIT-th abort in a row
+  start         = cycle;
+  short_checked = 1'b0;
+  while (log_abort[k].size() < fail_limit) begin
+    @(negedge clk_i);
+    if (log_abort[k].size() == fail_limit - 1 && !short_checked) begin
+      short_checked = 1'b1;
+      expect_failed(k, 1'b0, "one abort short of FAIL_LIMIT");
+    end
+    if (cycle - start > fail_limit * (2 * wmax + 200)) fail($sformatf("converter %0d: %0d aborts of %0d", k,
+                                                                       log_abort[k].size(), fail_limit));
+  end
+  failed_at = log_abort[k][fail_limit - 1];
+  expect_failed(k, 1'b1, "FAIL_LIMIT aborts in a row");
+  expect_event(EvFailed + k, 1'b1, "FAILED event");
+  wait_cycles(hold);
+  expect_failed(k, 1'b1, "FAILED while jobs keep arriving");
+
+  // CONV_RESTART, then good results of both kinds
+  conv_fault[k]       = FaultNone;
+  conv_fault_count[k] = 0;
+  restart(k);
+  restart_at = access_cycle();
+  expect_failed(k, 1'b0, "CONV_RESTART clears FAILED");
+  start = cycle;
+  while (!good_lock_after(chans, restart_at + NumConv + 14) ||
+         sample_after(laser, restart_at + NumConv + 14) < 0) begin
+    wait_cycles(8);
+    if (cycle - start > wmax + 6000) begin
+      fail($sformatf("converter %0d: no good result of both kinds after CONV_RESTART", k));
+    end
+  end
+  foreach (chans[i]) lock_enable[chans[i]] = 1'b0;
+  set_scan_run(1'b0);
+  wait_channels_quiet(chans, 20_000);
+  wait_safety_done(20_000);
+  log_on = 1'b0;
+
+  // Job taken by each start up to the abort that made it FAILED
+  safety_taken = 1'b0;
+  stuck_start  = -1;
+  stuck_sel    = -1;
+  foreach (log_start[k][i]) begin
+    if (log_start[k][i] > failed_at) break;
+    if (log_sel[k][i] == safety_input) safety_taken = 1'b1;
+    stuck_start = log_start[k][i];
+    stuck_sel   = log_sel[k][i];
+  end
+  stuck_chan = (stuck_sel >= 0) ? mux_wire[k][stuck_sel] : -1;
+  expect_true(!safety_taken && sample_after(laser, -1) >= 0 && safe_log[sample_after(laser, -1)].cycle > failed_at,
+              $sformatf("converter %0d: the entry of laser %0d was taken before FAILED", k, laser));
+  expect_true(stuck_chan >= 0 && stuck_chan < 64 && stuck_start == failed_at - wmax - 1,
+              $sformatf("converter %0d: the conversion aborted in cycle %0d was not a lock job's", k, failed_at));
+  bound = (share + 2) * (settle + wmax + 2);
+  expect_true(failed_at >= pass_start + bound,
+              $sformatf("converter %0d: FAILED in cycle %0d, before the scan bound %0d from the pass start %0d",
+                        k, failed_at, bound, pass_start));
+
+  // Every lock job waiting beside the safety job leaves after it
+  safety_index = sample_after(laser, failed_at);
+  safety_out   = safe_log[safety_index].cycle;
+  stuck_out    = -1;
+  waiting      = 0;
+  foreach (log_lock[i]) begin
+    if (!(log_lock[i].chan inside {chans})) continue;
+    if (log_lock[i].chan == stuck_chan && log_lock[i].xfer < stuck_start && log_lock[i].rsp > failed_at) begin
+      stuck_out = log_lock[i].rsp;
+      continue;
+    end
+    if (log_lock[i].xfer + 2 > failed_at || (log_lock[i].rsp >= 0 && log_lock[i].rsp <= failed_at)) continue;
+    waiting++;
+    pairs++;
+    expect_true(log_lock[i].rsp > failed_at && log_lock[i].error && log_lock[i].data == 0,
+                $sformatf("converter %0d: lock job tag %02h queued at FAILED answered in %0d, error %b data %0h",
+                          k, log_lock[i].tag, log_lock[i].rsp, log_lock[i].error, log_lock[i].data));
+    expect_true(safety_out < log_lock[i].rsp,
+                $sformatf("converter %0d: lock job tag %02h left in cycle %0d, the safety job that waited with it at FAILED in %0d",
+                          k, log_lock[i].tag, log_lock[i].rsp, safety_out));
+  end
+  expect_true(waiting > share - fail_limit,
+              $sformatf("converter %0d: %0d lock jobs queued at FAILED, the share would leave %0d before the safety job",
+                        k, waiting, share - fail_limit));
+  expect_true(safe_log[safety_index].error && safe_log[safety_index].data == 0,
+              $sformatf("converter %0d: safety job at FAILED sampled with error %b data %0h", k,
+                        safe_log[safety_index].error, safe_log[safety_index].data));
+  expect_true(stuck_out > failed_at && stuck_out <= failed_at + NumConv + 11,
+              $sformatf("converter %0d: aborted job answered in cycle %0d, abort in %0d", k, stuck_out, failed_at));
+  expect_true(safety_out <= stuck_out + NumConv + 11,
+              $sformatf("converter %0d: safety job left in cycle %0d, its register was free by %0d", k, safety_out,
+                        stuck_out));
+  safety_latency = safety_out - failed_at;
+  if (waiting > worst_wait) worst_wait = waiting;
+
+  // No start while FAILED, errors only, good results once back
+  first_after = -1;
+  foreach (log_start[k][i]) begin
+    if (log_start[k][i] > failed_at) begin
+      first_after = log_start[k][i];
+      break;
+    end
+  end
+  expect_true(first_after >= restart_at + wmax - 1,
+              $sformatf("converter %0d: start in cycle %0d, FAILED in %0d, CONV_RESTART in %0d", k, first_after,
+                        failed_at, restart_at));
+  failed_lock   = 0;
+  failed_safety = 0;
+  good_lock     = 0;
+  good_safety   = 0;
+  foreach (log_lock[i]) begin
+    if (!(log_lock[i].chan inside {chans}) || log_lock[i].rsp <= failed_at) continue;
+    if (log_lock[i].rsp <= restart_at) begin
+      expect_true(log_lock[i].error, $sformatf("converter %0d: good lock response in cycle %0d while FAILED", k,
+                                               log_lock[i].rsp));
+      failed_lock++;
+    end else if (log_lock[i].rsp > restart_at + NumConv + 14) begin
+      expect_true(!log_lock[i].error, $sformatf("converter %0d: lock error in cycle %0d after CONV_RESTART", k,
+                                                log_lock[i].rsp));
+      good_lock++;
+    end
+  end
+  foreach (safe_log[i]) begin
+    if (safe_log[i].laser != laser || safe_log[i].kind || safe_log[i].cycle <= failed_at) continue;
+    if (safe_log[i].cycle <= restart_at) begin
+      expect_true(safe_log[i].error, $sformatf("converter %0d: good safety sample in cycle %0d while FAILED", k,
+                                               safe_log[i].cycle));
+      failed_safety++;
+    end else if (safe_log[i].cycle > restart_at + NumConv + 14) begin
+      expect_true(!safe_log[i].error, $sformatf("converter %0d: safety error in cycle %0d after CONV_RESTART", k,
+                                                safe_log[i].cycle));
+      good_safety++;
+    end
+  end
+  expect_true(failed_lock > waiting && failed_safety > 1,
+              $sformatf("converter %0d: %0d lock and %0d safety errors while FAILED", k, failed_lock, failed_safety));
+  expect_true(good_lock > 0 && good_safety > 0,
+              $sformatf("converter %0d: %0d good lock and %0d good safety results after CONV_RESTART", k, good_lock,
+                        good_safety));
+  $display("SUMMARY failed_safety_first: converter %0d FAILED in cycle %0d, %0d cycles after the pass start (scan bound %0d), with %0d lock jobs queued and laser %0d in its slot; safety error out %0d cycles after the abort; while FAILED %0d lock and %0d safety errors, no start; after CONV_RESTART %0d good lock and %0d good safety results",
+           k, failed_at, failed_at - pass_start, bound, waiting, laser, safety_out - failed_at, failed_lock,
+           failed_safety, good_lock, good_safety);
+endtask
+
+// With FAIL_LIMIT 7 and LOCK_SHARE 8 a working converter would take one more
+// lock job before the safety job, and a FAILED one must not
+task automatic test_failed_safety_first();
+  int     fail_limit;
+  int     share;
+  int     settle;
+  int     laser_of [NumConv];
+  int     convs[$];
+  int     entries;
+  int     pairs;
+  int     worst_wait;
+  int     waiting;
+  int     first;
+  longint latency;
+  longint worst_latency;
+  fail_limit = 7;
+  share      = 8;
+  settle     = 16;
+  wait_init();
+  setup_standard(0, settle);
+  pause_run();
+  write_ok(RegFailLimit, fail_limit);
+  write_ok(RegLockShare, share);
+  entries = 0;
+  for (int k = 0; k < NumConv; k++) begin
+    laser_of[k] = -1;
+    for (int laser = 0; laser < NumLasers; laser++) begin
+      if (laser_of[k] < 0 && route_conv_tb[64 + laser] == k) laser_of[k] = laser;
+    end
+    if (laser_of[k] >= 0) begin
+      set_scan(entries, laser_of[k], 1'b0);
+      convs.push_back(k);
+      entries++;
+    end
+  end
+  write_ok(RegScanLength, entries);
+  write_ok(RegScanPeriod, 400);
+  resume_run();
+  lock_gap_lo  = 4;
+  lock_gap_hi  = 40;
+  lock_timeout = 1_000_000;
+
+  // Out of the reset quiet period of CONV_MAX 4,000
+  while (cycle < first_cycle + 4100) wait_cycles(16);
+
+  pairs         = 0;
+  worst_wait    = 0;
+  worst_latency = 0;
+  first         = $urandom_range(convs.size() - 1);
+  for (int round = 0; round < 3; round++) begin
+    int k;
+    k = convs[(first + round) % convs.size()];
+    failed_round(k, laser_of[k], fail_limit, share, settle, 2000, pairs, worst_wait, waiting, latency);
+    if (latency > worst_latency) worst_latency = latency;
+  end
+  expect_true(pairs > 0, "no lock job waited beside a safety job at a FAILED converter");
+  $display("SUMMARY failed_safety_first: %0d pairs of a safety job and a lock job waiting together at FAILED checked in 3 rounds, safety first in every one; up to %0d lock jobs queued with FAIL_LIMIT %0d and LOCK_SHARE %0d; safety error out within %0d cycles of the abort",
+           pairs, worst_wait, fail_limit, share, worst_latency);
 endtask
 
 // =============================================================================
