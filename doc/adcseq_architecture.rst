@@ -107,22 +107,24 @@ the pipeline has not yet taken the previous result waits in the done state.
 Result Pipeline
 ---------------
 
-The stages are listed below. A result picked in cycle t leaves its port in
-cycle t + 6, and a result register is written one cycle after the end of
-conversion, so an end of conversion reaches its port in 7 cycles when no
-other result waits.
+The stages are listed below with the registers that each one loads. The
+RTL's section headings are named after those registers. A result picked in
+cycle t leaves its port in cycle t + 6, and a result register is written one
+cycle after the end of conversion, so an end of conversion reaches its port
+in 7 cycles when no other result waits.
 
-=====  ========================================================================
-Stage  Action
-=====  ========================================================================
-0      round-robin pick and calibration read address (conversion results only)
-1      picked result and table read
-2      parity check, 18-bit signed difference
-3      two 18 by 8 partial products
-4      sum of the partial products
-5      rounding, shift and clamp
-6      output register of the lock port or the safety stream
-=====  ========================================================================
+=====  ===================================================================  ================
+Stage  Action                                                               Registers loaded
+=====  ===================================================================  ================
+0      round-robin pick and calibration read address (conversion results    ``s1_*``
+       only)
+1      table read                                                           ``s2_*``
+2      parity check, 18-bit signed difference                               ``s3_*``
+3      two 18 by 8 partial products                                         ``s4_*``
+4      sum of the partial products                                          ``s5_*``
+5      rounding, shift and clamp                                            output registers
+6      output register of the lock port or the safety stream                -
+=====  ===================================================================  ================
 
 The pick starts after the last input picked, so a waiting result is picked
 within ``NumConv`` + 1 cycles. The table is written by the init sweep after
