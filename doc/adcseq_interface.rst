@@ -452,6 +452,8 @@ result, so an averaging job keeps none of its samples.
    SPURIOUS.
 #. With no end by d = w_max, the controller pulses ``conv_abort_o`` in cycle
    s + w_max + 1. It counts as TIMEOUT of the converter (event and counter).
+   The job's error result is placed in the result register in cycle
+   s + w_max, as a result of an end in that cycle would be.
 
 Each failure starts a quiet period. An end of conversion in a cycle in which
 the controller has no conversion in progress counts as SPURIOUS, in quiet,
@@ -591,6 +593,11 @@ Scan                a pass whose busiest converter has m entries dispatches them
 Calibration         every sample equals the formula of section Calibration Entries
 APB                 no wait states on global registers, at most ``NumConv`` + 2 on calibration reads
 ==================  ==============================================================================================
+
+A result waits from the cycle in which its job ends until it leaves on its
+port. A job ends in the cycle of its last end of conversion, of its early
+end or of d = w_max for an abort, and a refused or replaced request in the
+cycle in which the intake decides it.
 
 The lock latency bound counts, in job times, the job in progress, the q
 jobs ahead, the request's own job, and the safety jobs that can go between

@@ -58,8 +58,9 @@ ports, and fails a request that gets no response or two and a sample that
 was not owed. At the converter ports it checks that no start comes during a
 conversion or a quiet period, that settling follows a select change, that
 an abort comes in cycle s + w_max + 1 and that the select holds through the
-job. It checks the latency bounds of the specification for every response
-and scan entry.
+job. It checks the lock latency and scan bounds of the specification for
+every response and scan entry, and the result pipeline bounds for every
+result of a converter (section Result Pipeline Bounds).
 
 Where the specification leaves timing free, the model works with windows of
 allowed cycles. Where a decision cannot be seen at the ports, such as a
@@ -67,6 +68,41 @@ request meeting its converter's take of the same channel's job, it keeps
 both outcomes until a later result settles it. Counter and event reads and
 ``irq_o`` are compared 8 cycles late, because some causes are known only
 once their result leaves.
+
+Result Pipeline Bounds
+----------------------
+
+Every result that a converter places in its result register must reach its
+client port within ``NumConv`` + 11 cycles of its end or abort. A result of
+an end of conversion, good or with the error flag, is alone when no other
+result waits in the cycle of its end, and it must then reach its port
+within 10 cycles. A result that ends while another waits, and the error
+result of an abort, are held to ``NumConv`` + 11 only. Host calibration
+reads do not make a result crowded, because the pipeline reads the table
+first.
+
+The results that count as waiting are listed below. Each waits until it
+leaves on its port.
+
+===================================  =======================================================
+Result                               Waits from
+===================================  =======================================================
+result of an end of conversion       the cycle of the end
+error result of an abort             cycle s + w_max, the cycle before the abort
+error response of the intake         the cycle in which the request is decided
+error sample of a scan entry         the earliest start of its pass
+job at a FAILED converter            while the converter is FAILED, and for ``NumConv`` + 14
+                                     cycles after its CONV_RESTART
+===================================  =======================================================
+
+An abort's error result waits from the last cycle of the window, as the
+specification's Failures section places it in the result register then, so
+it can go ahead of a result that ended in that cycle. Scan error entries
+and jobs at a FAILED converter enter the pipeline at cycles that the ports
+do not show, so they count from the earliest cycle possible. The scoreboard
+counts the results checked under each bound and prints them in a
+``SUMMARY adcseq result bounds`` line. ``adcseq_target_pipeline`` fails when
+fewer than 100 results were checked alone.
 
 Tests
 =====
@@ -224,10 +260,10 @@ reason.
        scan bound as the latest cycle in which a pass's entry enters an
        empty slot, and takes a converter's results to leave the result
        pipeline in the order in which it picks them.
-   * - Latency alone
-     - The bound of 10 cycles for a result when no other result waits is
-       measured by ``adcseq_target_pipeline`` and ``adcseq_as02_cal_reads``,
-       while the scoreboard checks only the bound of ``NumConv`` + 11.
+   * - Results alone counted wide
+     - Scan error entries count as waiting from the earliest start of their
+       pass, and every job at a FAILED converter as an error result, so some
+       results that were alone are held to ``NumConv`` + 11 only.
    * - Scan passes after a stop
      - After a scan stop with entries possibly left in slots, the next pass
        is marked uncertain, its OVERRUN range widens and the scan bound is

@@ -50,6 +50,7 @@ package mpsn_adcseq_model_pkg;
   localparam int LateCycles = 8;
   localparam longint Forever = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int NumCounters = 7;
+  localparam int AloneBound = 10;
 
   typedef enum int {
     CntTimeouts,
@@ -221,6 +222,8 @@ package mpsn_adcseq_model_pkg;
     bit     error;
     bit     errq;
     bit     converted;
+    bit     timed_out;
+    bit     crowded;
     int     samples[$];
     int     seq_at_transfer;
     bit     clean;
@@ -363,6 +366,9 @@ package mpsn_adcseq_model_pkg;
     longint      passes_started;
     longint      worst_lock_latency;
     longint      worst_result_latency;
+    longint      worst_alone_latency;
+    longint      alone_results;
+    longint      crowded_results;
     longint      worst_start_delay;
     int          worst_cal_waits;
     longint      reads_compared;
@@ -600,6 +606,7 @@ package mpsn_adcseq_model_pkg;
       for (int k = 0; k < num_conv; k++) converter_cycle(k, c, p);
       intake_cycle(c, p);
       output_cycle(c, p);
+      crowd_cycle(c);
       irq_cycle(c, p);
       apb_cycle(c, p);
       late_reads(c, 1'b0);
@@ -699,6 +706,10 @@ package mpsn_adcseq_model_pkg;
       cv            = convs[k];
       cv.converting = 1'b0;
       if (timeout) begin
+        // The error result waits from the last cycle of the window, because
+        // it can go ahead of a result that ended in that cycle
+        cv.cur.timed_out = 1'b1;
+        crowd_ended(c - 1);
         total_timeouts[k]++;
         cause(EvTimeout + k, CntTimeouts, c - 1, c + 3);
       end else begin
@@ -1604,13 +1615,57 @@ package mpsn_adcseq_model_pkg;
       return text;
     endfunction
 
-    // Result pipeline bound for a job that ended at its converter
+    // Result pipeline bounds of a job that ended at its converter. A result
+    // of an end of conversion with no other result waiting must leave within
+    // AloneBound cycles, and timer_cycle holds every result to NumConv + 11.
     function void result_checks(int k, longint c, job_c job);
       longint latency;
       latency = c - job.end_cycle;
       if (latency < 1) error($sformatf("%s left in cycle %0d, before its end", who(job), c));
       if (latency > worst_result_latency) worst_result_latency = latency;
+      if (job.timed_out || job.crowded) begin
+        crowded_results++;
+      end else begin
+        alone_results++;
+        if (latency > worst_alone_latency) worst_alone_latency = latency;
+        if (latency > AloneBound) begin
+          error($sformatf("%s ended at converter %0d in cycle %0d with no other result waiting and left %0d cycles later, bound %0d",
+                          who(job), k, job.end_cycle, latency, AloneBound));
+        end
+      end
       convs[k].last_output = c;
+    endfunction
+
+    // Results that may wait for the pipeline at the end of cycle c. Scan
+    // error entries count from their pass start and a FAILED converter's jobs
+    // as its error results, because the ports do not show when they enter
+    // the pipeline.
+    function int results_waiting(longint c);
+      int count;
+      count = lock_errq.size();
+      foreach (scan_errq[i]) if (scan_errq[i].pass.start_lo <= c) count++;
+      for (int k = 0; k < num_conv; k++) begin
+        conv_c cv;
+        cv    = convs[k];
+        count += cv.results.size();
+        if (cv.failed || c <= cv.restart_at + num_conv + 14) begin
+          count += cv.lockq.size();
+          foreach (cv.stream[i]) if (stream_pickable(cv.stream[i], c)) count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // A result is crowded when another result waits in the cycle of its end
+    function void crowd_cycle(longint c);
+      if (results_waiting(c) >= 2) crowd_ended(c);
+    endfunction
+
+    // Results that ended in cycle c
+    function void crowd_ended(longint c);
+      for (int k = 0; k < num_conv; k++) begin
+        foreach (convs[k].results[i]) if (convs[k].results[i].end_cycle == c) convs[k].results[i].crowded = 1'b1;
+      end
     endfunction
 
     // Lock latency bound with LOCK_SHARE at least 1, on converters without

@@ -205,6 +205,18 @@ module mpsn_adcseq_sb
     return model.worst_result_latency;
   endfunction
 
+  function automatic longint alone_results();
+    return model.alone_results;
+  endfunction
+
+  function automatic longint crowded_results();
+    return model.crowded_results;
+  endfunction
+
+  function automatic longint worst_alone_latency();
+    return model.worst_alone_latency;
+  endfunction
+
   function automatic longint worst_start_delay();
     return model.worst_start_delay;
   endfunction
@@ -245,6 +257,9 @@ module mpsn_adcseq_sb
              model.worst_cal_waits);
     $display("SUMMARY adcseq bounds checked: %0d lock latencies, %0d scan entries, %0d job starts",
              model.lock_bounds_checked, model.scan_bounds_checked, model.start_bounds_checked);
+    $display("SUMMARY adcseq result bounds: %0d results alone within 10 cycles (worst %0d), %0d others within NumConv + 11 = %0d (worst of all %0d)",
+             model.alone_results, model.worst_alone_latency, model.crowded_results, NumConv + 11,
+             model.worst_result_latency);
     return stopped ? 1 : 0;
   endfunction
 

@@ -2292,6 +2292,8 @@ task automatic test_target_pipeline();
   alone_count = int'(flow_alone_count);
   expect_true(alone_count >= 100, $sformatf("only %0d results alone", alone_count));
   expect_true(alone_worst <= 10, $sformatf("a result alone took %0d cycles, target 10", alone_worst));
+  expect_true(u_sb.alone_results() >= 100,
+              $sformatf("the scoreboard checked only %0d results alone", u_sb.alone_results()));
 
   // Full load with reads
   write_ok(RegScanPeriod, 1000);
