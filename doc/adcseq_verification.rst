@@ -104,6 +104,26 @@ counts the results checked under each bound and prints them in a
 ``SUMMARY adcseq result bounds`` line. ``adcseq_target_pipeline`` fails when
 fewer than 100 results were checked alone.
 
+Second Calibration Formula
+==========================
+
+A second implementation of the formula of the specification (section
+Calibration Entries), ``cal_ref`` in
+``dv/adcseq/tb/mpsn_adcseq_cal_ref.svh``, was written from the
+specification before the model's code was read. It works on the raw fields
+of the entry, splits the gain into its integer part and its 14-bit
+fraction, builds the fraction's product by doubling and adding, and takes
+the floor with divisions of non-negative values only. It returns the sample
+and whether it was clamped.
+
+The calibration watch of the testbench takes the mean of each job from the
+converter port, rounded half up as the specification requires, and the
+calibration entries from the accepted APB writes. While it is on, every
+good lock response and safety sample is compared with ``cal_ref`` of its
+job's mean, every job mean must reach a client port, and ``CLAMPS`` must
+count the samples that ``cal_ref`` clamps. It needs converters without
+faults and no reset while on.
+
 Tests
 =====
 
@@ -142,10 +162,16 @@ Tests                                       Check
 ``adcseq_as03_stopped_conv``                AS-03, a stopped converter with the client timing out faster than
                                             the converter fails
 ``adcseq_as04_late_ends``                   AS-04, late ends after aborts, ignored aborts and spurious ends
-``adcseq_as05_cal_extremes``                AS-05, calibration extremes at ``AdcW`` 16
+``adcseq_as05_cal_extremes``                AS-05, calibration extremes at ``AdcW`` 16, also against the second
+                                            formula
 ``adcseq_reset_mid``                        a reset in mid-traffic
 ``adcseq_reset_first``                      an APB access and a lock request in the first cycle after reset
-``adcseq_target_*`` (8)                     the targets of section Targets
+``adcseq_target_*`` (8)                     the targets of section Targets, ``adcseq_target_calibration``
+                                            also against the second formula
+``adcseq_cal_formulas``                     the model's formula against the second formula at 144 corners,
+                                            every gain on and one code beside a rounding step and 200,000
+                                            random points, then 192 sources on corners and rounding steps
+                                            through the block at ``AdcW`` 16
 ``adcseq_system``                           the system test of section System Test
 ``adcseq_conv_1``, ``_2``                   converter controller unit testbench
 ``adcseq_*_props_*`` (5)                    concurrent forms of the proved properties (section Formal Proofs)
@@ -272,10 +298,15 @@ reason.
      - With one converter, which random faults often put in FAILED, about
        20 % of the lock results and 5 % of the safety results of the
        smallest size's random tests are good samples.
-   * - One formula
-     - The expected values of ``adcseq_as05_cal_extremes`` and
-       ``adcseq_target_calibration`` come from the model's formula, and no
-       second implementation of it is run.
+   * - Second formula at one size
+     - The second formula and the calibration watch run only in
+       ``adcseq_cal_formulas``, ``adcseq_as05_cal_extremes`` and
+       ``adcseq_target_calibration``, all at ``AdcW`` 16. The other tests
+       compare samples with the model's formula alone. Both formulas were
+       written from the same section of the specification, so a misreading
+       shared by both would not be seen, except for the rounding on and
+       beside a rounding step, which is also checked against the plain
+       product.
    * - First edge after a power-on reset
      - The scoreboard and the safety sink skip the first clock edge of a
        run, because the block's random start values are cleared by its

@@ -219,6 +219,7 @@ module mpsn_adcseq_tb #(
 
   `include "mpsn_adcseq_tb_models.svh"
   `include "mpsn_adcseq_tb_host.svh"
+  `include "mpsn_adcseq_cal_ref.svh"
   `include "mpsn_adcseq_tests.svh"
   `include "mpsn_adcseq_tests_directed.svh"
 

@@ -38,6 +38,7 @@ task automatic run_directed(string name, output bit found);
     "target_apb":          test_target_apb();
     "saturation":          test_saturation();
     "edges":               test_edges();
+    "cal_formulas":        test_cal_formulas();
     default:               found = 1'b0;
   endcase
 endtask
@@ -275,6 +276,156 @@ always @(posedge clk_i) begin
     end
   end
 end
+
+// =============================================================================
+// Calibration watch
+// =============================================================================
+
+// While on, every good sample is compared with cal_ref of its job's mean, as
+// the converter port showed it, and of the calibration entry last written
+// over APB. Jobs are followed by counting ends of conversion, so the watch
+// must be started while the block is idle and needs converters without
+// faults and no reset while it is on.
+logic [15:0] cal_seen_offset  [256];
+logic [15:0] cal_seen_gain    [256];
+bit          cal_watch_on;
+longint      cal_watch_sum    [NumConv];
+int          cal_watch_count  [NumConv];
+int          cal_watch_src    [NumConv];
+int          cal_watch_means  [192][$];
+int          cal_watch_lowest [192];
+int          cal_watch_highest[192];
+int          cal_watch_good   [192];
+longint      cal_watch_lock;
+longint      cal_watch_safety;
+longint      cal_watch_errors;
+longint      cal_watch_clamped;
+
+function automatic void cal_watch_start();
+  for (int k = 0; k < NumConv; k++) begin
+    cal_watch_sum[k]   = 0;
+    cal_watch_count[k] = 0;
+    cal_watch_src[k]   = -1;
+  end
+  for (int src = 0; src < 192; src++) begin
+    cal_watch_means[src].delete();
+    cal_watch_lowest[src]  = AdcMax + 1;
+    cal_watch_highest[src] = -1;
+    cal_watch_good[src]    = 0;
+  end
+  cal_watch_lock    = 0;
+  cal_watch_safety  = 0;
+  cal_watch_errors  = 0;
+  cal_watch_clamped = 0;
+  cal_watch_on      = 1'b1;
+endfunction
+
+function automatic void cal_watch_sample(int src, int data, string port);
+  cal_ref_t want;
+  int       mean;
+  if (cal_watch_means[src].size() == 0) begin
+    fail($sformatf("calibration watch: %s sample of source %0d with no job mean", port, src));
+    return;
+  end
+  mean = cal_watch_means[src].pop_front();
+  want = cal_ref(mean, cal_seen_offset[src], cal_seen_gain[src]);
+  expect_true(data == want.sample,
+              $sformatf("%s sample of source %0d: mean %0d offset %0d gain %04h gave %0d, second formula %0d",
+                        port, src, mean, $signed(cal_seen_offset[src]), cal_seen_gain[src], data,
+                        want.sample));
+  if (want.clamped) cal_watch_clamped++;
+  cal_watch_good[src]++;
+endfunction
+
+always @(posedge clk_i) begin
+  if (rst_ni !== 1'b1) begin
+    for (int src = 0; src < 256; src++) begin
+      cal_seen_offset[src] = 16'h0000;
+      cal_seen_gain[src]   = 16'h4000;
+    end
+    if (cal_watch_on) fail("calibration watch: reset while on");
+  end else if (cycle >= first_cycle) begin
+    // Calibration writes accepted at the port
+    if (psel_i === 1'b1 && penable_i === 1'b1 && pwrite_i === 1'b1 && pready_o === 1'b1 &&
+        pslverr_o === 1'b0 && paddr_i >= RegCalBase && paddr_i < RegCalBase + 12'h400) begin
+      cal_seen_offset[int'(paddr_i - RegCalBase) >> 2] = pwdata_i[15:0];
+      cal_seen_gain[int'(paddr_i - RegCalBase) >> 2]   = pwdata_i[31:16];
+    end
+
+    // Job means from the converter ports
+    if (cal_watch_on) begin
+      for (int k = 0; k < NumConv; k++) begin
+        if (conv_eoc_i[k] === 1'b1) begin
+          int src;
+          int avg_count;
+          src = mux_wire[k][int'(conv_sel_o[k])];
+          if (src < 0 || (cal_watch_count[k] != 0 && src != cal_watch_src[k])) begin
+            fail($sformatf("calibration watch: end of conversion on converter %0d input %0d outside a job",
+                           k, conv_sel_o[k]));
+          end else begin
+            cal_watch_src[k] = src;
+            cal_watch_sum[k] += longint'(conv_data_i[k]);
+            cal_watch_count[k]++;
+            avg_count = 1 << route_avg_tb[src];
+            if (cal_watch_count[k] == avg_count) begin
+              int mean;
+              mean = int'((cal_watch_sum[k] + avg_count / 2) / avg_count);
+              cal_watch_means[src].push_back(mean);
+              if (mean < cal_watch_lowest[src]) cal_watch_lowest[src] = mean;
+              if (mean > cal_watch_highest[src]) cal_watch_highest[src] = mean;
+              cal_watch_sum[k]   = 0;
+              cal_watch_count[k] = 0;
+            end
+          end
+        end
+      end
+
+      // Samples on both client ports
+      if (lock_rsp_valid_o === 1'b1) begin
+        if (lock_rsp_error_o === 1'b1) cal_watch_errors++;
+        else begin
+          cal_watch_sample(int'(lock_rsp_tag_o) >> 2, int'(lock_rsp_data_o), "lock");
+          cal_watch_lock++;
+        end
+      end
+      if (safe_valid_o === 1'b1) begin
+        if (safe_error_o === 1'b1) cal_watch_errors++;
+        else begin
+          cal_watch_sample((safe_kind_o ? 128 : 64) + int'(safe_laser_o), int'(safe_data_o), "safety");
+          cal_watch_safety++;
+        end
+      end
+    end
+  end
+end
+
+// Called with the scan stopped and the lock client disabled. Every job mean
+// must have been delivered, none with an error, and CLAMPS, cleared before
+// the start, must count the clamped samples.
+task automatic cal_watch_finish(string what);
+  int     left;
+  longint start;
+  start = cycle;
+  while (lock_pending() != 0) begin
+    wait_cycles(16);
+    if (cycle - start > drain_limit()) begin
+      fail($sformatf("%s: %0d lock requests unanswered", what, lock_pending()));
+      break;
+    end
+  end
+  wait_idle(drain_limit());
+  left = 0;
+  for (int src = 0; src < 192; src++) left += cal_watch_means[src].size();
+  for (int k = 0; k < NumConv; k++) left += cal_watch_count[k];
+  cal_watch_on = 1'b0;
+  expect_true(left == 0, $sformatf("%s: %0d conversions never reached a client port", what, left));
+  expect_true(cal_watch_errors == 0, $sformatf("%s: %0d error results", what, cal_watch_errors));
+  expect_true(cal_watch_lock + cal_watch_safety > 0, $sformatf("%s: no sample compared", what));
+  expect_count(RegClamps, (cal_watch_clamped > 'hFFFF) ? 'hFFFF : int'(cal_watch_clamped),
+               $sformatf("%s: CLAMPS counts the samples that the second formula clamps", what));
+  $display("SUMMARY %s: %0d lock responses and %0d safety samples equal to the second formula of their job means, %0d clamped",
+           what, cal_watch_lock, cal_watch_safety, cal_watch_clamped);
+endtask
 
 // =============================================================================
 // Helpers
@@ -2103,6 +2254,7 @@ task automatic test_as05_cal_extremes();
   write_ok(RegScanPeriod, 24'hFF_FFFF);
   resume_run();
   clear_counts();
+  cal_watch_start();
 
   clamps = 0;
   safe_log.delete();
@@ -2141,6 +2293,7 @@ task automatic test_as05_cal_extremes();
   expect_count(RegClamps, clamps, "CLAMPS counts every clamped extreme");
   $display("SUMMARY as05_cal_extremes: %0d extremes at AdcW %0d equal to the formula, %0d of them clamped",
            cases.size(), AdcW, clamps);
+  cal_watch_finish("as05_cal_extremes");
 endtask
 
 // =============================================================================
@@ -2736,6 +2889,8 @@ task automatic test_target_calibration();
   end
   write_ok(RegScanPeriod, 2000);
   resume_run();
+  clear_counts();
+  cal_watch_start();
   set_scan_run(1'b1);
   for (int c = 0; c < NumChannels; c++) lock_enable[c] = 1'b1;
   lock_gap_lo  = 0;
@@ -2748,6 +2903,7 @@ task automatic test_target_calibration();
   wait_cycles(500);
   expect_true(u_sb.lock_responses() + u_sb.safety_samples() - prior > 1000, "too few samples compared");
   expect_true(u_sb.lock_error_responses() == 0 && u_sb.safety_error_samples() == 0, "error results");
+  cal_watch_finish("target_calibration");
   $display("SUMMARY target_calibration: %0d lock responses and %0d safety samples at AdcW %0d compared with the formula, offsets and gains at their extremes and means at 0 and full scale",
            u_sb.lock_responses(), u_sb.safety_samples(), AdcW);
 endtask
@@ -2996,4 +3152,215 @@ task automatic test_edges();
                                                    safe_count - samples));
   $display("SUMMARY edges: route of source %0d written with MUX 3F read back %0h and converted on input %0d (sample %0d); SCAN_LENGTH 0 with SCAN_PERIOD 1 and 0 for 3,000 cycles each gave 0 samples and 0 overruns, SCAN_LENGTH 2 then gave %0d samples",
            src, top_input, used_input, data, safe_count - samples);
+endtask
+
+// =============================================================================
+// Second calibration formula
+// =============================================================================
+
+typedef struct {
+  int mean;
+  int offset;
+  int gain;
+} cal_point_t;
+
+int cal_corner_means   [4] = '{0, 1, AdcMax - 1, AdcMax};
+int cal_corner_offsets [6] = '{-32768, -32767, -1, 0, 1, 32767};
+int cal_corner_gains   [6] = '{0, 1, 'h3FFF, 'h4000, 'h4001, 'hFFFF};
+int cal_rounding_checked;
+
+// Model and second formula on one point. When the product lies on a rounding
+// step or one code to either side of it (8191 to 8193 modulo 16384), an
+// unclamped sample is also checked against the plain product.
+function automatic void cal_agree(cal_point_t point);
+  cal_ref_t mine;
+  int       theirs;
+  bit       their_clamp;
+  longint   product;
+  longint   residue;
+  longint   gap;
+  mine   = cal_ref(point.mean, 16'(point.offset), 16'(point.gain));
+  theirs = u_sb.model.calibrate(point.mean, point.offset, point.gain, their_clamp);
+  expect_true(mine.sample == theirs && mine.clamped == their_clamp,
+              $sformatf("mean %0d offset %0d gain %04h: model %0d clamped %b, second formula %0d clamped %b",
+                        point.mean, point.offset, point.gain, theirs, their_clamp, mine.sample,
+                        mine.clamped));
+  product = (longint'(point.mean) - longint'(point.offset)) * longint'(point.gain);
+  residue = ((product % 16384) + 16384) % 16384;
+  if (mine.clamped || residue < 8191 || residue > 8193) return;
+  gap = 16384 * longint'(mine.sample) - product;
+  cal_rounding_checked++;
+  expect_true(gap == ((residue == 8191) ? -8191 : 16384 - residue),
+              $sformatf("mean %0d offset %0d gain %04h: product %0d rounds to %0d", point.mean,
+                        point.offset, point.gain, product, mine.sample));
+endfunction
+
+// A difference in the full range whose product with the gain is step modulo
+// 16384, with found clear when there is none. Choice 0 gives the lowest such
+// difference, 1 the highest and 2 a random one.
+function automatic longint cal_step_difference(int gain, int step, int choice, output bit found);
+  longint odd;
+  longint modulus;
+  longint inverse;
+  longint first;
+  longint last;
+  longint lowest;
+  longint highest;
+  int     twos;
+  found = 1'b0;
+  if (gain % 16384 == 0) return 0;
+  odd  = gain;
+  twos = 0;
+  while (odd % 2 == 0) begin
+    odd = odd / 2;
+    twos++;
+  end
+  if (step % (1 << twos) != 0) return 0;
+  modulus = 16384 >> twos;
+
+  // Inverse of an odd number modulo a power of two by Newton's iteration
+  inverse = odd;
+  repeat (4) inverse = (inverse * (2 - odd * inverse)) & (modulus - 1);
+  first = ((step >> twos) * inverse) & (modulus - 1);
+
+  lowest  = -32767;
+  highest = AdcMax + 32768;
+  first   = lowest + (((first - lowest) % modulus) + modulus) % modulus;
+  last    = first + modulus * ((highest - first) / modulus);
+  found   = 1'b1;
+  case (choice)
+    0: return first;
+    1: return last;
+    default: return first + modulus * longint'($urandom_range(int'((last - first) / modulus)));
+  endcase
+endfunction
+
+// Mean and offset of a difference, the mean drawn from those that allow it
+function automatic cal_point_t cal_split(longint difference, int gain);
+  cal_point_t point;
+  longint     low;
+  longint     high;
+  low          = (difference - 32768 > 0) ? difference - 32768 : 0;
+  high         = (difference + 32767 < AdcMax) ? difference + 32767 : AdcMax;
+  point.mean   = int'(low) + $urandom_range(int'(high - low));
+  point.offset = point.mean - int'(difference);
+  point.gain   = gain;
+  return point;
+endfunction
+
+function automatic cal_point_t cal_step_point(int step);
+  longint difference;
+  int     gain;
+  bit     found;
+  do begin
+    gain       = $urandom_range(1, 'hFFFF);
+    difference = cal_step_difference(gain, step, 2, found);
+  end while (!found);
+  return cal_split(difference, gain);
+endfunction
+
+function automatic cal_point_t cal_random_point();
+  cal_point_t point;
+  point.mean   = $urandom_range(AdcMax);
+  point.offset = $urandom_range('hFFFF) - 32768;
+  point.gain   = $urandom_range('hFFFF);
+  return point;
+endfunction
+
+// The model's formula against the second one, then corners and rounding
+// steps through the block, each source on a constant code with no noise
+task automatic test_cal_formulas();
+  cal_point_t corners [$];
+  cal_point_t placed  [192];
+  int         halves;
+  int         nears;
+  int         randoms;
+  int         used;
+  int         corner_sources;
+  bit         found;
+
+  // Corners
+  foreach (cal_corner_means[i]) begin
+    foreach (cal_corner_offsets[j]) begin
+      foreach (cal_corner_gains[g]) begin
+        corners.push_back('{cal_corner_means[i], cal_corner_offsets[j], cal_corner_gains[g]});
+      end
+    end
+  end
+  foreach (corners[i]) cal_agree(corners[i]);
+
+  // Every gain with a product on a rounding step, at the lowest, the highest
+  // and a random difference, and each odd gain one code to either side
+  halves = 0;
+  nears  = 0;
+  for (int gain = 1; gain <= 'hFFFF; gain++) begin
+    for (int choice = 0; choice < 3; choice++) begin
+      longint difference;
+      difference = cal_step_difference(gain, 8192, choice, found);
+      if (!found) continue;
+      expect_true(((difference * gain) % 16384 + 16384) % 16384 == 8192,
+                  $sformatf("gain %04h: difference %0d is not on a rounding step", gain, difference));
+      cal_agree(cal_split(difference, gain));
+      halves++;
+    end
+    if (gain % 2 == 1) begin
+      for (int step = 8191; step <= 8193; step += 2) begin
+        cal_agree(cal_split(cal_step_difference(gain, step, 2, found), gain));
+        nears++;
+      end
+    end
+  end
+
+  // Random points
+  randoms = 200_000;
+  for (int i = 0; i < randoms; i++) cal_agree(cal_random_point());
+  $display("SUMMARY cal_formulas: model and second formula agree on %0d corners, %0d products on a rounding step, %0d one code beside one and %0d random points at AdcW %0d, and %0d unclamped samples on or beside a step equal the plain product's rounding",
+           corners.size(), halves, nears, randoms, AdcW, cal_rounding_checked);
+
+  // Corners on the first sources, rounding steps on the others
+  wait_init();
+  setup_standard(3, 16);
+  for (int k = 0; k < NumConv; k++) conv_noise[k] = 0.0;
+  pause_run();
+  used           = 0;
+  corner_sources = 0;
+  for (int src = 0; src < 192; src++) begin
+    if (!source_present(src)) continue;
+    if (used < corners.size()) begin
+      placed[src] = corners[used];
+      corner_sources++;
+    end else begin
+      placed[src] = cal_step_point(8191 + used % 3);
+    end
+    used++;
+    source_set(src, real'(placed[src].mean));
+    set_cal(src, placed[src].offset, placed[src].gain);
+  end
+  write_ok(RegScanPeriod, 20_000);
+  resume_run();
+  clear_counts();
+  cal_watch_start();
+
+  // Lock traffic on every channel and repeated passes
+  set_scan_run(1'b1);
+  for (int c = 0; c < NumChannels; c++) lock_enable[c] = 1'b1;
+  lock_gap_lo  = 0;
+  lock_gap_hi  = 40;
+  lock_timeout = 1_000_000;
+  wait_cycles(60_000);
+  for (int c = 0; c < NumChannels; c++) lock_enable[c] = 1'b0;
+  set_scan_run(1'b0);
+  cal_watch_finish("cal_formulas");
+
+  // Every source delivered its own mean
+  for (int src = 0; src < 192; src++) begin
+    if (!source_present(src)) continue;
+    expect_true(cal_watch_good[src] > 0 && cal_watch_lowest[src] == placed[src].mean &&
+                cal_watch_highest[src] == placed[src].mean,
+                $sformatf("source %0d: %0d samples with means %0d to %0d, placed at %0d", src,
+                          cal_watch_good[src], cal_watch_lowest[src], cal_watch_highest[src],
+                          placed[src].mean));
+  end
+  $display("SUMMARY cal_formulas: %0d sources through the block, %0d on corners and %0d on or beside rounding steps, every one delivered",
+           used, corner_sources, used - corner_sources);
 endtask
