@@ -307,6 +307,15 @@ reason.
        shared by both would not be seen, except for the rounding on and
        beside a rounding step, which is also checked against the plain
        product.
+   * - Random test at other sizes
+     - The random test's client timeout is drawn from 200 to 1,200 cycles
+       or is 50,000. At sizes other than the three of the test list it can
+       be shorter than the time the model needs to settle a channel's race
+       (section Model Limits of the testbench's README). In random runs made
+       once at four sizes outside the list, with tops that are not kept,
+       one run at three converters, five channels and seven lasers stopped
+       on that limit of the scoreboard, and no run found a mismatch of the
+       RTL.
    * - First edge after a power-on reset
      - The scoreboard and the safety sink skip the first clock edge of a
        run, because the block's random start values are cleared by its
