@@ -325,14 +325,15 @@ def main():
     for folder in ("obj", "data", "logs"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
 
-    # Each test starts as soon as its build is done. The top-level, node and
-    # wlock testbenches take longest to build, so they go first.
+    # Each test starts as soon as its build is done. The testbenches that take
+    # longest to build or hold the longest tests go first, in this order.
     failures = []
     passed = []
     failed = []
+    first = ("dv/unit/node/", "dv/tb/", "dv/adcseq/tb/", "dv/wlock/tb/", "dv/lsafe/tb/")
     keys = sorted({(test.top, test.filelist) for test in tests},
-                  key=lambda key: (not key[1].startswith(("dv/tb/", "dv/unit/node/", "dv/wlock/tb/")),
-                                   key))
+                  key=lambda key: (next((rank for rank, folder in enumerate(first)
+                                         if key[1].startswith(folder)), len(first)), key))
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // BUILD_THREADS)) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as run_pool:
         runs = []
