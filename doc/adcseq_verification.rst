@@ -177,6 +177,62 @@ Tests                                       Check
 ``adcseq_*_props_*`` (5)                    concurrent forms of the proved properties (section Formal Proofs)
 ==========================================  ====================================================================
 
+Random Tests
+------------
+
+A random test runs 4,000 rounds (``+COUNT``), each a step drawn at random:
+a wait, register reads and writes, refused accesses, calibration reads, a
+fault of one converter, a pause of ``CTRL.RUN`` or ``SCAN_CTRL.RUN``, a
+restart of the FAILED converters, a new configuration, or a burst of lock
+requests. One reset comes in mid-traffic. Error results leave at once,
+while a good result waits for its conversions, so the traffic keeps the
+error cases rare enough that most results are good samples:
+
+* A fault round draws a fault with the chance ``NumConv`` / 4, and always at
+  four converters or more, so each converter meets about as many faults at
+  every size.
+* A chance of a fault on each conversion (1 or 2 %) is drawn only with
+  ``FAIL_LIMIT`` 3 or more. FAILED comes mostly from a stop of
+  ``FAIL_LIMIT`` to ``FAIL_LIMIT`` + 2 conversions.
+* A FAILED converter is restarted once a wait of 20 to 200 cycles from its
+  entry has run out, or of 2 to 20 cycles while the scan period is zero. A
+  waiting round ends early for the restart, and other rounds finish first.
+* Spurious ends between conversions come at a rate at which about one in
+  eight quiet periods meets one.
+* A lock channel requests on its own only when its route and calibration
+  entry are good, and at least one such channel does. Other channels request
+  in bursts of one to six requests, and on their own in one traffic draw of
+  32. ``EVENTS`` is cleared eight times in a row after each burst, so that a
+  clear meets the setting of an event although errors are rare.
+* Seven scan lists in eight take only sources that give good samples, and
+  only such lists get a short or zero scan period.
+
+At its end a random test drains the block and prints the good and error
+results of both ports, the conversions that took each fault kind, the
+spurious ends driven and the counts of FAILED entries, restarts, RUN changes
+and resets. It fails if a conversion never took one of the five fault kinds,
+no spurious end was driven, no converter entered FAILED, no FAILED
+converter was restarted, ``CTRL.RUN`` never changed or the reset never came.
+
+The results of the nine tests are listed below, measured by ``make test``
+with the nine names in ``TESTS`` and ``JOBS=1``. The times are wall-clock
+times in the simulator on a shared machine, and the lock results include
+the responses to requests that the client had dropped.
+
+=========================  ========  ============  ======  ==============  ======  ======  ========
+Test                       Time (s)  Lock results  Good    Safety samples  Good    FAILED  Restarts
+=========================  ========  ============  ======  ==============  ======  ======  ========
+``adcseq_random_small_1``  6.2       1,589         75.0 %  888             85.5 %  27      27
+``adcseq_random_small_2``  6.0       830           62.8 %  750             94.8 %  6       6
+``adcseq_random_small_3``  6.5       1,484         83.8 %  719             90.3 %  15      15
+``adcseq_random_1``        6.8       10,420        78.1 %  2,740           87.7 %  87      87
+``adcseq_random_2``        7.5       12,103        76.3 %  2,739           91.7 %  76      76
+``adcseq_random_3``        8.2       11,721        73.6 %  2,241           91.7 %  78      78
+``adcseq_random_large_1``  13.9      20,354        81.3 %  6,736           88.4 %  104     104
+``adcseq_random_large_2``  15.1      22,727        82.1 %  6,218           95.6 %  39      38
+``adcseq_random_large_3``  13.6      25,606        75.9 %  4,952           91.4 %  52      52
+=========================  ========  ============  ======  ==============  ======  ======  ========
+
 System Test
 ===========
 
@@ -294,10 +350,18 @@ reason.
      - After a scan stop with entries possibly left in slots, the next pass
        is marked uncertain, its OVERRUN range widens and the scan bound is
        not checked for it.
-   * - Mostly errors at the smallest size
-     - With one converter, which random faults often put in FAILED, about
-       20 % of the lock results and 5 % of the safety results of the
-       smallest size's random tests are good samples.
+   * - Error cases held back in the random tests
+     - So that most results are good samples (section Random Tests), the
+       random tests restart a FAILED converter a few hundred cycles at most
+       after it enters FAILED, give a short or zero scan period only to
+       lists without error entries, and draw no fault chance per conversion
+       below ``FAIL_LIMIT`` 3. They therefore meet no long FAILED stretch
+       under traffic and no back-to-back passes of error entries, and at
+       ``FAIL_LIMIT`` 1 and 2 their faults come one at a time or as a stop
+       of ``FAIL_LIMIT`` conversions or more. At the smallest size 62.8 to
+       83.8 % of the lock results and 85.5 to 94.8 % of the safety samples
+       are good, and at the other sizes 73.6 to 82.1 % and 87.7 to 95.6 %
+       (``make test``, rows ``adcseq_random_*``).
    * - Second formula at one size
      - The second formula and the calibration watch run only in
        ``adcseq_cal_formulas``, ``adcseq_as05_cal_extremes`` and

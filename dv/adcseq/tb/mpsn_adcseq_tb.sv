@@ -338,4 +338,21 @@ module mpsn_adcseq_tb #(
     fail($sformatf("watchdog expired after %0d cycles", watchdog));
   end
 
+  // ===========================================================================
+  // FAILED entries of the random test
+  // ===========================================================================
+
+  // This block stays after the initial blocks above. A process declared
+  // before them shifts their random seeds and so changes every test's traffic.
+  always @(posedge clk_i) begin
+    for (int k = 0; k < NumConv; k++) begin
+      if (u_sb.conv_failed(k) && !random_failed_now[k]) begin
+        random_failed_entries++;
+        random_failed_since[k] = cycle;
+        random_restart_wait[k] = -1;
+      end
+      random_failed_now[k] = u_sb.conv_failed(k);
+    end
+  end
+
 endmodule

@@ -94,6 +94,8 @@ int          conv_idle_end_rate [NumConv];
 longint      conv_starts        [NumConv];
 longint      conv_ends          [NumConv];
 longint      conv_aborts        [NumConv];
+longint      conv_fault_taken   [6];
+longint      conv_idle_ends     [NumConv];
 
 // Conversion in progress and pulses to come
 bit          conv_busy     [NumConv];
@@ -147,6 +149,7 @@ function automatic void conv_start_seen(int k, longint s);
   conv_starts[k]++;
   conv_busy[k]  = 1'b1;
   conv_kind[k]  = next_fault(k);
+  conv_fault_taken[int'(conv_kind[k])]++;
   conv_value[k] = code_of(k, mux_output(k, s));
   d             = $urandom_range(conv_time_hi[k], conv_time_lo[k]);
   conv_end_at[k] = s + d;
@@ -201,6 +204,7 @@ always @(posedge clk_i) begin
     if (!conv_busy[k] && !eoc_next[k] && conv_idle_end_rate[k] > 0 &&
         $urandom_range(99_999) < conv_idle_end_rate[k]) begin
       eoc_next[k] = 1'b1;
+      conv_idle_ends[k]++;
     end
   end
 end
