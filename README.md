@@ -324,15 +324,15 @@ sets other times.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| End of conversion to client port, with calibration reads running | at most 10 cycles when no other result waits, `NumConv` + 11 always | 7 cycles alone (4,720 reads running), 9 under load (15); 7 at 8 converters with reads back to back (19) | `make test TESTS="adcseq_target_pipeline adcseq_as02_cal_reads"` |
+| End of conversion to client port, with calibration reads running | at most 10 cycles when no other result waits, `NumConv` + 11 always | 7 cycles alone (4,720 reads running), 8 under load (15); 7 at 8 converters with reads back to back (19); the scoreboard held 1,147 results that ended alone to 10 cycles, worst 7 | `make test TESTS="adcseq_target_pipeline adcseq_as02_cal_reads"` |
 | Result pipeline rate | one result a cycle sustained | no cycle without a result while one waited, 12,000 results at 8 converters | `make test TESTS=adcseq_as02_cal_reads` |
 | Converter use | next start within 3 cycles of the previous end, plus `SETTLE` on a select change | 2 cycles, `SETTLE` + 2 | `make test TESTS=adcseq_target_restart` |
-| Exactly once through stops, spurious ends, parity errors, RUN changes and failures | one response a request, one sample a dispatched entry | 7,262 responses to 7,262 requests, 469 samples, nothing owed | `make test TESTS=adcseq_target_once` |
+| Exactly once through stops, spurious ends, parity errors, RUN changes and failures | one response a request, one sample a dispatched entry | 6,501 responses to 6,501 requests, 476 samples, nothing owed | `make test TESTS=adcseq_target_once` |
 | Timeout | abort in cycle s + w_max + 1, error result within `NumConv` + 11 | 32 of 32 aborts in that cycle, every result within 9 cycles | `make test TESTS=adcseq_target_timeout` |
 | Wrong samples | no end outside its window or in a quiet period delivered as good | none through 22 rounds of late ends, ignored aborts and early ends | `make test TESTS=adcseq_as04_late_ends` |
-| Lock latency, `LOCK_SHARE` 1 and 3 | within (q + 2 + ⌈(q+1)/`LOCK_SHARE`⌉) J + `NumConv` + 14 | every response within, worst 0.74 and 0.81 of its bound, q up to 7 | `make test TESTS=adcseq_target_latency` |
+| Lock latency, `LOCK_SHARE` 1 and 3 | within (q + 2 + ⌈(q+1)/`LOCK_SHARE`⌉) J + `NumConv` + 14 | every response within, worst 0.75 and 0.72 of its bound, q up to 7 | `make test TESTS=adcseq_target_latency` |
 | Scan, default size and registers, 32 channels requesting | bound (m (`LOCK_SHARE` + 1) + 1) J, no late pass | last entry 825 cycles after the pass start (986), no late pass | `make test TESTS=adcseq_target_scan` |
-| Calibration, `AdcW` 16 | every sample equal to the formula | 1,826 responses and 1,345 samples equal, 14 extremes equal, 10 of them clamped | `make test TESTS="adcseq_target_calibration adcseq_as05_cal_extremes"` |
+| Calibration, `AdcW` 16 | every sample equal to the formula | 1,725 responses and 1,473 samples equal to the model and to a second formula, 14 extremes equal, 10 of them clamped; the two formulas agree on 462,276 points, rounding steps and corners among them | `make test TESTS="adcseq_target_calibration adcseq_as05_cal_extremes adcseq_cal_formulas"` |
 | APB wait states | 0 on global registers, at most `NumConv` + 2 on calibration reads | 0, 5 | `make test TESTS=adcseq_target_apb` |
 | System test with the other two blocks | channels LOCKED and lasers ON, only the lasers of a stopped converter fault with NO_SAMPLE | as stated, 1,670 lock requests answered once each | `make test TESTS=adcseq_system` |
 | Full-size synthesis, slow corner | 2222 ps | +26.6 ps worst setup slack, three equal runs | `make synth-mpsn_adcseq` |
