@@ -134,9 +134,9 @@ its figures in ``SUMMARY`` lines.
 Tests                                       Check
 ==========================================  ====================================================================
 ``adcseq_smoke_*`` (9)                      one lock request and one scan pass at each size, three seeds
-``adcseq_random_*`` (9)                     random lock traffic, scan passes, converter faults, RUN changes,
+``adcseq_random_*`` (15)                    random lock traffic, scan passes, converter faults, RUN changes,
                                             a reset in mid-traffic and calibration reads, at each size, three
-                                            seeds
+                                            seeds of the balanced traffic and two of the error-heavy traffic
 ``adcseq_lock_refusals``                    each refusal of the intake, in order
 ``adcseq_lock_replace``                     a request of a queued channel, with the replaced tag answered
                                             with an error
@@ -184,9 +184,13 @@ A random test runs 4,000 rounds (``+COUNT``), each a step drawn at random:
 a wait, register reads and writes, refused accesses, calibration reads, a
 fault of one converter, a pause of ``CTRL.RUN`` or ``SCAN_CTRL.RUN``, a
 restart of the FAILED converters, a new configuration, or a burst of lock
-requests. One reset comes in mid-traffic. Error results leave at once,
-while a good result waits for its conversions, so the traffic keeps the
-error cases rare enough that most results are good samples:
+requests. One reset comes in mid-traffic. The traffic is balanced by
+default and error-heavy with ``+ERRORS=heavy``. Both take the same steps
+with the same chances, and differ only in the choices below.
+
+Error results leave at once, while a good result waits for its
+conversions, so the balanced traffic keeps the error cases rare enough that
+most results are good samples:
 
 * A fault round draws a fault with the chance ``NumConv`` / 4, and always at
   four converters or more, so each converter meets about as many faults at
@@ -207,31 +211,70 @@ error cases rare enough that most results are good samples:
 * Seven scan lists in eight take only sources that give good samples, and
   only such lists get a short or zero scan period.
 
+The error-heavy traffic makes the choices below instead:
+
+* Every fault round draws a fault. It is a fault of one to three
+  conversions of a random kind, a chance of 0 to 6 % of a fault on each
+  conversion at every ``FAIL_LIMIT``, spurious ends between conversions at
+  up to 200 in 100,000 cycles, a stop of 2 to 8 conversions, a single
+  spurious end or an ignored abort.
+* A FAILED converter has no restart wait. It stays FAILED until a restart
+  round (8 % of the rounds) or a new configuration.
+* Every scan list takes any laser and kind, with a laser that is not
+  present in one entry in five at sizes below 64 lasers, and any list can
+  get a short or zero scan period. A missing laser in one entry in twenty
+  would leave most lists at the smallest size without an error entry.
+* A channel whose requests end with errors requests on its own in one
+  traffic draw of two, and the client timeout is short (200 to 1,200
+  cycles) in one draw of three instead of four.
+
 At its end a random test drains the block and prints the good and error
 results of both ports, the conversions that took each fault kind, the
 spurious ends driven and the counts of FAILED entries, restarts, RUN changes
 and resets. It fails if a conversion never took one of the five fault kinds,
 no spurious end was driven, no converter entered FAILED, no FAILED
 converter was restarted, ``CTRL.RUN`` never changed or the reset never came.
+An error-heavy run also prints the longest time that a converter stayed
+FAILED while the rounds ran and the samples taken from lists with error
+entries at a zero scan period. It fails if no converter stayed FAILED for
+2,000 cycles or more, or if no such list gave at a zero period the samples
+of two whole passes, one after the other.
 
-The results of the nine tests are listed below, measured by ``make test``
-with the nine names in ``TESTS`` and ``JOBS=1``. The times are wall-clock
-times in the simulator on a shared machine, and the lock results include
-the responses to requests that the client had dropped.
+The results of the balanced tests are listed below, measured by ``make
+test`` with the fifteen random test names in ``TESTS`` and ``JOBS=1``. The
+times are wall-clock times in the simulator on a shared machine, and the
+lock results include the responses to requests that the client had dropped.
 
 =========================  ========  ============  ======  ==============  ======  ======  ========
 Test                       Time (s)  Lock results  Good    Safety samples  Good    FAILED  Restarts
 =========================  ========  ============  ======  ==============  ======  ======  ========
-``adcseq_random_small_1``  6.2       1,589         75.0 %  888             85.5 %  27      27
-``adcseq_random_small_2``  6.0       830           62.8 %  750             94.8 %  6       6
-``adcseq_random_small_3``  6.5       1,484         83.8 %  719             90.3 %  15      15
-``adcseq_random_1``        6.8       10,420        78.1 %  2,740           87.7 %  87      87
-``adcseq_random_2``        7.5       12,103        76.3 %  2,739           91.7 %  76      76
-``adcseq_random_3``        8.2       11,721        73.6 %  2,241           91.7 %  78      78
-``adcseq_random_large_1``  13.9      20,354        81.3 %  6,736           88.4 %  104     104
-``adcseq_random_large_2``  15.1      22,727        82.1 %  6,218           95.6 %  39      38
-``adcseq_random_large_3``  13.6      25,606        75.9 %  4,952           91.4 %  52      52
+``adcseq_random_small_1``  5.7       1,819         76.7 %  1,603           86.5 %  39      39
+``adcseq_random_small_2``  4.1       1,284         80.1 %  923             85.2 %  25      24
+``adcseq_random_small_3``  5.2       1,264         66.0 %  817             92.0 %  13      13
+``adcseq_random_1``        5.9       11,673        82.8 %  3,310           90.0 %  60      60
+``adcseq_random_2``        6.0       13,859        73.9 %  2,473           88.5 %  66      64
+``adcseq_random_3``        7.0       11,450        79.2 %  2,287           88.1 %  62      61
+``adcseq_random_large_1``  10.7      19,701        81.2 %  7,649           91.1 %  72      71
+``adcseq_random_large_2``  9.0       20,568        82.2 %  6,671           92.5 %  53      53
+``adcseq_random_large_3``  11.1      22,337        77.1 %  6,027           86.7 %  73      73
 =========================  ========  ============  ======  ==============  ======  ======  ========
+
+The results of the error-heavy tests, measured in the same run, are listed
+below. The longest FAILED time counts the cycles from entry to restart or
+to the end of the rounds, and the passes are the most whole passes' worth
+of samples that one list with error entries gave at a zero period.
+
+===============================  ========  ============  ======  ==============  ======  ======  ========  ========  ======
+Test                             Time (s)  Lock results  Good    Safety samples  Good    FAILED  Restarts  Longest   Passes
+                                                                                                           FAILED
+===============================  ========  ============  ======  ==============  ======  ======  ========  ========  ======
+``adcseq_random_heavy_small_1``  8.9       4,027         19.0 %  8,148           6.9 %   45      45        5,521     868
+``adcseq_random_heavy_small_2``  5.4       2,524         23.9 %  1,988           13.8 %  45      45        3,620     88
+``adcseq_random_heavy_1``        8.7       20,356        45.5 %  2,970           55.8 %  117     116       5,313     10
+``adcseq_random_heavy_2``        8.6       16,183        42.9 %  10,399          11.7 %  127     125       5,938     3,878
+``adcseq_random_heavy_large_1``  11.0      26,854        64.6 %  6,281           68.8 %  75      75        5,599     10
+``adcseq_random_heavy_large_2``  13.5      23,420        64.6 %  8,404           73.8 %  54      54        4,223     31
+===============================  ========  ============  ======  ==============  ======  ======  ========  ========  ======
 
 System Test
 ===========
@@ -291,8 +334,9 @@ Coverage and Mutants
 100.0 % of its branches over the CI tests, with 11 points excluded in
 ``dv/coverage/exclusions.txt``, each with its reason (the body of a constant
 function run only at elaboration, and the return arms of a function that
-the coverage simulator does not count). The slower random seeds and one
-property test seed are left out of the coverage run for time, as
+the coverage simulator does not count). The slower random seeds, the
+error-heavy random tests and one property test seed are left out of the
+coverage run for time, as
 ``dv/coverage/left_out.txt`` lists, and still run in ``make test``. Every one
 of the 82 cover points of the bind files ``dv/coverage/mpsn_cover_adcseq_*``
 is hit: job kinds, every error case, the choices of the job choice rule and
@@ -351,17 +395,21 @@ reason.
        is marked uncertain, its OVERRUN range widens and the scan bound is
        not checked for it.
    * - Error cases held back in the random tests
-     - So that most results are good samples (section Random Tests), the
-       random tests restart a FAILED converter a few hundred cycles at most
-       after it enters FAILED, give a short or zero scan period only to
-       lists without error entries, and draw no fault chance per conversion
-       below ``FAIL_LIMIT`` 3. They therefore meet no long FAILED stretch
-       under traffic and no back-to-back passes of error entries, and at
-       ``FAIL_LIMIT`` 1 and 2 their faults come one at a time or as a stop
-       of ``FAIL_LIMIT`` conversions or more. At the smallest size 62.8 to
-       83.8 % of the lock results and 85.5 to 94.8 % of the safety samples
-       are good, and at the other sizes 73.6 to 82.1 % and 87.7 to 95.6 %
-       (``make test``, rows ``adcseq_random_*``).
+     - So that most results are good samples, the balanced random tests
+       restart a FAILED converter a few hundred cycles at most after it
+       enters FAILED, give a short or zero scan period only to lists
+       without error entries, and draw no fault chance per conversion below
+       ``FAIL_LIMIT`` 3 (section Random Tests). The error-heavy rows
+       ``adcseq_random_heavy_*`` reach these cases with two seeds at each
+       size. Their FAILED converters are still restarted by the restart
+       rounds and new configurations, so the longest FAILED stretch met
+       under traffic is 3,620 to 5,938 cycles, and a converter left FAILED
+       for the rest of a run is not met. Both traffics write ``FAIL_LIMIT``
+       as 0 (which acts as 1) or 2 to 8, never as 1 or above 8. The
+       balanced tests give 66.0 to 80.1 % good lock results and 85.2 to
+       92.0 % good safety samples at the smallest size, and 73.9 to 82.8 %
+       and 86.7 to 92.5 % at the other sizes (``make test``, balanced rows
+       of section Random Tests).
    * - Second formula at one size
      - The second formula and the calibration watch run only in
        ``adcseq_cal_formulas``, ``adcseq_as05_cal_extremes`` and

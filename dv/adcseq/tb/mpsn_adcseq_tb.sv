@@ -351,7 +351,21 @@ module mpsn_adcseq_tb #(
         random_failed_since[k] = cycle;
         random_restart_wait[k] = -1;
       end
+      if (!u_sb.conv_failed(k) && random_failed_now[k] && random_rounds_on &&
+          cycle - random_failed_since[k] > random_failed_longest) begin
+        random_failed_longest = cycle - random_failed_since[k];
+      end
       random_failed_now[k] = u_sb.conv_failed(k);
+    end
+
+    // Passes of a list with error entries at a zero period
+    if (safe_valid_o && random_rounds_on && random_scan && !random_usable && random_period == 0 &&
+        random_length > 0) begin
+      random_list_samples++;
+      random_zero_error_samples++;
+      if (random_list_samples / random_length > random_zero_error_passes) begin
+        random_zero_error_passes = random_list_samples / random_length;
+      end
     end
   end
 

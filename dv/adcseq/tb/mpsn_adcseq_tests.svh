@@ -63,7 +63,12 @@ bit cal_good[256];
 int random_length;
 int random_period;
 bit random_scan;
+bit random_usable;
 int random_fail_limit;
+longint random_list_samples;
+
+// Error-heavy traffic (+ERRORS=heavy) in place of the balanced traffic
+bit random_heavy;
 
 // Windows and conversion times of one converter: now and then conversions
 // that end exactly at w_max, and a multiplexer slower than SETTLE
@@ -162,7 +167,11 @@ endfunction
 // kind, now and then a laser that is not present, and the others take only
 // sources that give good samples. Only a list of such entries gets a short or
 // zero period, because error entries end at once and passes of them back to
-// back would give errors far faster than the converters give samples.
+// back would give errors far faster than the converters give samples. The
+// heavy traffic takes any laser and kind in every list, a missing laser in
+// one entry in five, and gives any list a short or zero period. With one
+// laser and good routes, one missing laser in twenty would leave most lists
+// without an error entry.
 task automatic random_scan_list();
   int passes_time;
   bit usable;
@@ -170,7 +179,7 @@ task automatic random_scan_list();
   int good[$];
   for (int src = 64; src < 192; src++) if (source_present(src) && source_good(src)) good.push_back(src);
   random_length = 1 + $urandom_range((2 * NumLasers + 4 > 128) ? 127 : 2 * NumLasers + 3);
-  any           = good.size() == 0 || $urandom_range(7) == 0;
+  any           = random_heavy || good.size() == 0 || $urandom_range(7) == 0;
   usable        = 1'b1;
   for (int i = 0; i < random_length; i++) begin
     int laser;
@@ -178,7 +187,7 @@ task automatic random_scan_list();
     if (any) begin
       laser = $urandom_range(NumLasers - 1);
       kind  = 1'($urandom);
-      if (NumLasers < 64 && $urandom_range(19) == 0) laser = NumLasers + $urandom_range(63 - NumLasers);
+      if (NumLasers < 64 && $urandom_range(random_heavy ? 4 : 19) == 0) laser = NumLasers + $urandom_range(63 - NumLasers);
     end else begin
       int src;
       src   = good[$urandom_range(good.size() - 1)];
@@ -190,6 +199,9 @@ task automatic random_scan_list();
   end
   write_ok(RegScanLength, random_length);
   passes_time = (random_length / NumConv + 2) * 500;
+  random_usable       = usable;
+  random_list_samples = 0;
+  if (random_heavy) usable = 1'b1;
   case ($urandom_range(5))
     0:       random_period = usable ? passes_time / 4 + 1 : passes_time * 2;
     1:       random_period = usable ? 0 : passes_time * 2;
@@ -218,7 +230,7 @@ task automatic random_config();
   random_fail_limit = ($urandom_range(9) == 0) ? 0 : 2 + $urandom_range(6);
   write_ok(RegFailLimit, random_fail_limit);
   // No fault chance per conversion below FAIL_LIMIT 3 (random_fault)
-  if (random_fail_limit < 3) for (int k = 0; k < NumConv; k++) conv_fault_percent[k] = 0;
+  if (!random_heavy && random_fail_limit < 3) for (int k = 0; k < NumConv; k++) conv_fault_percent[k] = 0;
   write_ok(RegIrqEnable, $urandom);
   random_routes();
   random_cal();
@@ -230,7 +242,9 @@ endtask
 // client timeout that is long or shorter than a stopped converter takes to
 // fail. A refused request is answered at once and asked again after each
 // gap, so such a channel requests on its own only in one draw of 32. Its
-// requests come mostly in bursts instead (error_burst).
+// requests come mostly in bursts instead (error_burst). The heavy traffic
+// lets such a channel request on its own in one draw of two, and shortens
+// the client timeout in one draw of three.
 task automatic random_traffic();
   int good[$];
   int failing[$];
@@ -240,10 +254,12 @@ task automatic random_traffic();
     else failing.push_back(c);
   end
   if (good.size() != 0) lock_enable[good[$urandom_range(good.size() - 1)]] = 1'b1;
-  if (failing.size() != 0 && $urandom_range(31) == 0) lock_enable[failing[$urandom_range(failing.size() - 1)]] = 1'b1;
+  if (failing.size() != 0 && $urandom_range(random_heavy ? 1 : 31) == 0) begin
+    lock_enable[failing[$urandom_range(failing.size() - 1)]] = 1'b1;
+  end
   lock_gap_lo  = $urandom_range(50);
   lock_gap_hi  = lock_gap_lo + $urandom_range(400);
-  lock_timeout = ($urandom_range(3) == 0) ? 200 + $urandom_range(1000) : 50_000;
+  lock_timeout = ($urandom_range(random_heavy ? 2 : 3) == 0) ? 200 + $urandom_range(1000) : 50_000;
 endtask
 
 // =============================================================================
@@ -264,14 +280,25 @@ longint random_error_bursts;
 // the testbench. Each FAILED converter gets a restart wait, because its jobs
 // end at once with errors and would soon outnumber the good results. With a
 // zero scan period it ends a pass every few cycles, so the wait is shorter
-// then.
+// then. The heavy traffic has no restart wait, so a converter stays FAILED
+// until a restart round or a new configuration.
 longint random_failed_since[NumConv];
 int     random_restart_wait[NumConv];
 bit     random_failed_now[NumConv];
 
+// Longest FAILED stretch while the rounds run, and samples of lists with
+// error entries and a zero period, kept by the same block
+bit     random_rounds_on;
+longint random_failed_longest;
+longint random_zero_error_samples;
+longint random_zero_error_passes;
+
+localparam int RandomFailedLongest = 2_000;
+
 function automatic bit restart_due();
   bit due;
   due = 1'b0;
+  if (random_heavy) return 1'b0;
   for (int k = 0; k < NumConv; k++) begin
     if (!random_failed_now[k]) continue;
     if (random_restart_wait[k] < 0) begin
@@ -309,13 +336,44 @@ endfunction
 // on each conversion is drawn only with FAIL_LIMIT 3 or more, and kept at 1
 // or 2 %. Spurious ends between conversions fall in a quiet period of w_max
 // cycles about once in eight. FAILED comes mostly from a stop of FAIL_LIMIT
-// conversions or more.
+// conversions or more. The heavy traffic draws runs of up to three faults,
+// fault chances of up to 6 % at every FAIL_LIMIT, up to 200 spurious ends
+// between conversions in 100,000 cycles and stops of 2 to 8 conversions.
 task automatic random_fault();
   int k;
   int limit;
+  int pick;
   k     = $urandom_range(NumConv - 1);
   limit = (random_fail_limit == 0) ? 1 : random_fail_limit;
-  case ($urandom_range(7))
+  pick  = $urandom_range(7);
+
+  // Heavy traffic
+  if (random_heavy) begin
+    case (pick)
+      0: begin
+        conv_fault[k]       = conv_fault_e'($urandom_range(int'(FaultSpuriousIn), int'(FaultStop)));
+        conv_fault_count[k] = 1 + $urandom_range(2);
+      end
+      1: conv_fault_percent[k] = ($urandom_range(1) == 0) ? 0 : $urandom_range(6);
+      2: conv_idle_end_rate[k] = ($urandom_range(1) == 0) ? 0 : $urandom_range(200);
+      3: begin
+        conv_spurious(k);
+        random_spurious_pulses++;
+      end
+      4: begin
+        conv_fault[k]       = FaultStop;
+        conv_fault_count[k] = 2 + $urandom_range(6);
+      end
+      default: begin
+        conv_fault[k]       = FaultIgnoreAbort;
+        conv_fault_count[k] = 1;
+      end
+    endcase
+    return;
+  end
+
+  // Balanced traffic
+  case (pick)
     0: begin
       conv_fault[k]       = conv_fault_e'($urandom_range(int'(FaultSpuriousIn), int'(FaultStop)));
       conv_fault_count[k] = 1;
@@ -456,13 +514,18 @@ endfunction
 
 // A fault round draws a fault with the chance NumConv / 4, and always at four
 // converters or more, so that each converter meets about as many faults at
-// every size. The scan runs from the start, so that every run has samples.
+// every size. The heavy traffic draws a fault in every fault round. The scan
+// runs from the start, so that every run has samples.
 task automatic test_random(int count);
   int     reset_round;
   longint lock_all;
   longint lock_bad;
   longint safe_all;
   longint safe_bad;
+  string  errors;
+  if (!$value$plusargs("ERRORS=%s", errors)) errors = "balanced";
+  if (errors != "balanced" && errors != "heavy") fail($sformatf("random: unknown traffic +ERRORS=%s", errors));
+  random_heavy = errors == "heavy";
   foreach (cal_good[src]) cal_good[src] = 1'b1;
   wait_init();
   random_config();
@@ -472,6 +535,7 @@ task automatic test_random(int count);
   set_scan_run(random_scan);
   reset_round = $urandom_range(count - 1);
 
+  random_rounds_on = 1'b1;
   for (int round = 0; round < count; round++) begin
     logic [DataW-1:0] data;
     if (round == reset_round) reset_mid_traffic();
@@ -482,7 +546,7 @@ task automatic test_random(int count);
       [52:59]: reg_read(cal_addr($urandom_range(255)), data);
       [60:62]: reg_write(RegEvents, $urandom, data[0]);
       [63:64]: reg_write(ReadAddrs[16 + $urandom_range(6)], 0, data[0]);
-      [65:70]: if ($urandom_range(3) < NumConv) random_fault();
+      [65:70]: if (random_heavy || $urandom_range(3) < NumConv) random_fault();
       [71:73]: run_pause();
       [74:76]: scan_pause();
       [77:84]: restart_failed();
@@ -493,6 +557,14 @@ task automatic test_random(int count);
       [92:93]: random_traffic();
       default: reg_write(RegIrqEnable, $urandom, data[0]);
     endcase
+  end
+
+  // FAILED stretches still open when the rounds end
+  random_rounds_on = 1'b0;
+  for (int k = 0; k < NumConv; k++) begin
+    if (random_failed_now[k] && cycle - random_failed_since[k] > random_failed_longest) begin
+      random_failed_longest = cycle - random_failed_since[k];
+    end
   end
 
   // Figures of the whole run, once every owed result has been compared
@@ -515,6 +587,10 @@ task automatic test_random(int count);
   $display("SUMMARY random events: %0d FAILED, %0d restarts, %0d CTRL.RUN changes, %0d SCAN_CTRL.RUN pauses, %0d resets, %0d reconfigurations, %0d error bursts, %0d client timeouts",
            random_failed_entries, random_restarts, random_run_changes, random_scan_changes,
            random_resets, random_reconfigs, random_error_bursts, lock_timeouts);
+  if (random_heavy) begin
+    $display("SUMMARY random heavy errors: longest FAILED %0d cycles, %0d samples of lists with error entries at period 0, %0d passes of one such list",
+             random_failed_longest, random_zero_error_samples, random_zero_error_passes);
+  end
 
   expect_true(lock_all > 0, "random: no lock response was compared");
   expect_true(!random_scan || safe_all > 0 || random_length == 0, "random: no safety sample was compared");
@@ -528,4 +604,13 @@ task automatic test_random(int count);
   expect_true(random_restarts > 0, "random: no FAILED converter was restarted");
   expect_true(random_run_changes > 0, "random: CTRL.RUN never changed");
   expect_true(random_resets > 0, "random: the block was never reset");
+
+  // Error cases that only the heavy traffic must reach
+  if (random_heavy) begin
+    expect_true(random_failed_longest >= RandomFailedLongest,
+                $sformatf("random: no converter stayed FAILED for %0d cycles under traffic (longest %0d)",
+                          RandomFailedLongest, random_failed_longest));
+    expect_true(random_zero_error_passes >= 2,
+                "random: no pass of a list with error entries followed another at a zero scan period");
+  end
 endtask

@@ -1088,14 +1088,14 @@ function automatic int sample_after(int laser, longint after);
   return -1;
 endfunction
 
-function automatic bit good_lock_after(const ref int chans[$], longint after);
+function automatic bit good_lock_after(const ref int chans[$], input longint after);
   foreach (log_lock[i]) begin
     if (log_lock[i].chan inside {chans} && log_lock[i].rsp > after && !log_lock[i].error) return 1'b1;
   end
   return 1'b0;
 endfunction
 
-task automatic wait_channels_quiet(const ref int chans[$], int limit);
+task automatic wait_channels_quiet(const ref int chans[$], input int limit);
   longint start;
   bit     live;
   start = cycle;
