@@ -336,7 +336,8 @@ Coverage and Mutants
 function run only at elaboration, and the return arms of a function that
 the coverage simulator does not count). The slower random seeds, the
 error-heavy random tests and one property test seed are left out of the
-coverage run for time, as
+coverage run for time, and the smoke tests of the smallest build because
+every point they hit is hit by the tests that stay, as
 ``dv/coverage/left_out.txt`` lists, and still run in ``make test``. Every one
 of the 82 cover points of the bind files ``dv/coverage/mpsn_cover_adcseq_*``
 is hit: job kinds, every error case, the choices of the job choice rule and

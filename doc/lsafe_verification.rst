@@ -262,7 +262,10 @@ by the tests that stay, in the per-test data of a run of all 51 top-level
 tests of class ci, all of which passed. They still run in ``make test``. ``lsafe_random_1``
 (about 145 s) stays as the random test of the coverage run, and
 ``lsafe_counters`` (about 90 s) stays because it hits points that no other
-test does. Every other test takes under 25 s there.
+test does. Every other test takes under 25 s there. The tests of the
+one-laser, 64-laser and settle builds are left out as well, which saves
+those three builds, because every point they hit was hit by the tests that
+stay in the per-test data of the CI run of release 1.3.
 
 Known Issues
 ============

@@ -701,10 +701,8 @@ runs under byte errors and error pairs and the protocol models were run
 again on the 1.3 RTL (``make test-long TESTS=tb_throughput``, ``make test``
 of the six error tests, ``make model``) and gave the figures of section
 Targets, and every model check passed with every finding reproduced. The CI
-figures come from one run of ``.ci/run`` on a clean checkout, which took
-3,109 s on 8 cores while two proof jobs of about two cores ran beside it.
-Two sequencer tests were left out of the coverage run after it, each
-adding no point by that run's per-test data.
+figures come from one run of ``.ci/run`` on a clean checkout with an empty
+HOME, which took 2,495 s on 8 cores with nothing else running.
 
 .. list-table::
    :header-rows: 1
@@ -719,7 +717,7 @@ adding no point by that run's per-test data.
      - 148 passed
      - 64 passed
      - 64 passed
-     - 61 passed
+     - 69 passed
    * - Lint and elaboration (``make lint``, ``make elab``)
      - 16 builds clean, the common wrappers among them
      - 4 builds clean
@@ -745,8 +743,7 @@ adding no point by that run's per-test data.
      - 29 of 30 killed, 1 waived
      - 15 of 15 killed
      - 15 of 15 killed
-     - 13 of 15 killed, M82 proved equivalent, M77 waived in the run and
-       proved equivalent after it
+     - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
      - ``mpsn_ctrl`` +43.6 ps, one run
      - not run again
@@ -820,12 +817,15 @@ verification documents, section Known Issues.
    * - Coverage run
      - ``make coverage`` leaves out the CI tests named in
        ``dv/coverage/left_out.txt``, each with its reason, to keep the CI run
-       near half an hour. Most are long tests whose every line, branch and
+       within 45 minutes. Most are long tests whose every line, branch and
        cover point was also hit by the tests that stay, in the per-test data
        of a coverage run that still held them. The second and third seeds of
        the random and error tests, six 32-channel tests of the
        wavelength-lock controller and ``tb_tap_ticket_wrap`` are left out
-       for time alone. Every left-out test runs in ``make test``.
+       for time alone. All tests of six testbench builds of the companion
+       blocks are left out because every point they hit was hit by the tests
+       that stay, which saves those builds. Every left-out test runs in
+       ``make test``.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet

@@ -222,7 +222,9 @@ that the run leaves out are listed with their reasons in
 ``dv/coverage/left_out.txt`` and still run in ``make test``. Of the block's
 tests, six 32-channel tests are left out for time, and ``wlock_random_wide``,
 ``wlock_apb_waits`` and ``wlock_engine_ch64_directed_1`` because every point
-they hit in an earlier run was also hit by the tests that stay.
+they hit in an earlier run was also hit by the tests that stay. The tests
+of the default 32-channel and the one-channel builds are left out for the
+same reason, which saves those two builds.
 
 ================================  ====================  ====================
 File                              Lines                 Branches

@@ -228,11 +228,9 @@ make -j2 --output-sync=target coverage lint test elab mutants formal
 The command runs line and branch coverage with the test plan's cover points
 beside lint on every build, the unit and top-level tests, the elaboration
 check, the mutants and the formal proofs of the four blocks, two targets
-at a time. It took 52 minutes (3,109 s) on 8 cores, with two proof jobs of
-about two cores running beside it, which is above the converter sequencer's
-CI target of 45 minutes; a run on an otherwise idle machine was not made.
-It needs about 16 GB of
-memory. Other targets: `make model` (protocol models), `make test-long`
+at a time. On a clean checkout with an empty HOME it took 42 minutes
+(2,495 s) on 8 cores with nothing else running, within the CI target of 45
+minutes. It needs about 16 GB of memory. Other targets: `make model` (protocol models), `make test-long`
 (long tests, throughput), `make synth` (full-size synthesis), `make gl-ctrl`,
 `make gl-wlock`, `make gl-lsafe` and `make gl-adcseq` (tests on the
 synthesized controller, wavelength-lock controller, safety monitor and
@@ -254,7 +252,7 @@ of this release.
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
-| Unit and top-level tests of the four blocks | all pass | 337 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor, 61 of the converter sequencer) | `make test` |
+| Unit and top-level tests of the four blocks | all pass | 345 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor, 69 of the converter sequencer) | `make test` |
 | Line and branch coverage of the RTL | 90 % | 98.9 % of lines, 97.9 % of branches of the four blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | all 86 hit | `make coverage` |
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
