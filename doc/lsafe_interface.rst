@@ -406,8 +406,17 @@ leaves reset, and neither waits for a first toggle to arm.
 Software must keep ``CLK_LIMIT`` above the length of one toggle level in
 reference cycles plus the synchronizer, 64 x f(``ref_clk_i``) / f(``clk_i``)
 + 3 (19 at 112.5 MHz), and ``REF_LIMIT`` above f(``clk_i``) /
-f(``ref_clk_i``) + 3 (21 at 25 MHz). A lower value raises the fault while
-both clocks run. The reset values hold at every allowed ratio.
+f(``ref_clk_i``) + 3 (21 at 25 MHz). A lower value can raise the fault
+while both clocks run.
+
+The reference domain leaves reset on its third edge and first toggles on its
+fourth, while the core watch counts from the core domain's release. Until
+four ``ref_clk_i`` cycles and four ``clk_i`` cycles after ``rst_ni`` rises,
+``REF_LIMIT`` must therefore also stay above 4 x f(``clk_i``) /
+f(``ref_clk_i``) + 3 (75 at 25 MHz). The ``CLK_LIMIT`` rule covers this time
+as well, because the first core toggle comes within 67 ``clk_i`` cycles of
+``rst_ni`` rising and the reference watch starts only at the third
+``ref_clk_i`` edge. The reset values meet both rules at every allowed ratio.
 
 Timers
 ------
@@ -507,10 +516,10 @@ CLOCK and 11 REF_CLOCK. A laser record has the cause bit number as its code.
 The sample is that of the checker result that latched OVER_POWER,
 OVER_CURRENT or UNDER_POWER, and sample valid is low for the other causes.
 ``FIRST_TIME`` is the ``TIMESTAMP`` count of the cycle that ends with the
-latching edge. A fault whose record would be captured in the cycle of a
-write that clears FIRST is captured, and FIRST stays set. Clearing FIRST
-re-arms the capture only. The record keeps its fields, and its valid bit
-stays set, until the next capture overwrites them. ``FIRST_SAMPLE`` reads
+latching edge. A write that clears FIRST re-arms the capture at its own edge,
+so a record captured at that edge is kept and FIRST stays set. Clearing FIRST
+does not clear the record, which keeps its fields and its valid bit until
+the next capture overwrites them. ``FIRST_SAMPLE`` reads
 zero while the sample valid bit is low.
 
 ``fault_o`` is the OR, in a gate cell, of a core register that is high while
