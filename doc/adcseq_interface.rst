@@ -457,7 +457,9 @@ result, so an averaging job keeps none of its samples.
 
 Each failure starts a quiet period. An end of conversion in a cycle in which
 the controller has no conversion in progress counts as SPURIOUS, in quiet,
-idle, settling and FAILED states alike, and in the cycle of an abort.
+idle, settling and FAILED states alike, and in the cycle of an abort. The
+cycle of an abort is not quiet, and outside a quiet period such an end
+neither starts a quiet period nor counts as a failed conversion.
 
 The controller counts consecutive failed conversions: timeouts, early ends
 and quiet periods restarted by an end of conversion. A good conversion
