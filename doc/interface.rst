@@ -332,6 +332,9 @@ reserve    exclusive access to one node for this host                     no
 release    ends this host's reservation of one node                       no
 =========  =============================================================  =========
 
+Each host has a queue of eight requests on each ring, and a request stays in
+it until the engine accepts it.
+
 An rmw whose compare-and-write finds the register changed merges the current
 value returned by the node with the host data and mask again and sends a new
 compare-and-write, up to ``RMW_LIMIT`` compare-and-writes in all, after which
@@ -340,16 +343,22 @@ returns the last value read. A broadcast returns the number of ``OK``
 acknowledgements in ``data``, and the node bitmap of those acknowledgements
 stays readable in ``BCAST_MAP``. It ends ``OK`` when that number reaches the
 expected count, and ``PARTIAL`` at its last deadline otherwise, or at once
-when an acknowledgement carries any other code.
+when an acknowledgement carries any other code. An expected count of 0 is
+met by the first ``OK`` acknowledgement (data 1), or at the last deadline
+when no acknowledgement has come (data 0).
 
 Poll interval and timeout are counted in ticks of a shared timebase,
 ``TICK_DIV`` core cycles each (1 us at the default). The first read is sent
 at once. A further read is sent one interval after the previous read
-completed. The timeout is a timer of its own, started when the poll is
-accepted by the engine, and fires on the first tick at which the programmed
-number of ticks has passed, so a poll ends with ``POLL_TIMEOUT`` no earlier
-than programmed and no later than one tick after that. A read in flight when
-the timeout fires is abandoned and its tag quarantined.
+completed. A read answered ``BUSY`` or ``STALLED`` is also read again one
+interval later, and a read ending with any other code except ``OK`` ends the
+poll with that code and no data. The timeout is a timer of its own, started
+when the poll is accepted by the engine, and fires on the first tick at which
+the programmed number of ticks has passed, so a poll ends with
+``POLL_TIMEOUT`` no earlier than programmed and no later than one tick after
+that. A timeout of 0 fires at the first tick, so the poll can end
+``POLL_TIMEOUT`` before any read is answered. A read in flight when the
+timeout fires is abandoned and its tag quarantined.
 
 Completion codes
 ----------------
