@@ -540,8 +540,8 @@ record for that host, member or not. A node is a member of group g (g below
 
 #. Retry flag set and no broadcast record for the host: no action, and an
    acknowledgement with code ``NO_RECORD`` is inserted by a member.
-#. The broadcast record holds s and is applied: the acknowledgement is
-   inserted again and the write is not repeated.
+#. The broadcast record holds s and is applied: a member inserts the
+   acknowledgement again and the write is not repeated.
 #. Otherwise a member with a free queue entry for the host queues the write,
    marks the record applied when it completes and inserts an
    acknowledgement. A member whose entry is busy and every non-member record
