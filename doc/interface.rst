@@ -931,11 +931,19 @@ Bits    Field       Meaning
 ======  ==========  ======================================================================
 143     valid       a completion is shown in bits 48 to 0
 142     core_reset  the core is in reset as seen from TCK
-141     refused     the last Update-DR was refused
+141     refused     the request of the last Update-DR with bit 143 set was refused
 140     crossing    the last request is still crossing, scan again
 139:49  zero
-48:0    completion  ``host_cpl_t`` with host 1, ring, TAP ticket, code, ``has_data``, data
+48:47   host        1, the TAP
+46:45   ring        ring of the completion
+44:37   ticket      TAP ticket
+36:33   code        completion code
+32      has_data    data follows
+31:0    data        data of the completion
 ======  ==========  ======================================================================
+
+Bits 48 to 0 hold ``host_cpl_t`` of the oldest completion, and read zero while
+bit 143 is clear. An Update-DR with bit 143 clear leaves bit 141 unchanged.
 
 A request is refused, and has no effect, when the TAP's eight completion
 entries (held or reserved) are all in use, when the core is in reset, when
