@@ -1023,6 +1023,22 @@ Offset  Name                Access  Reset        Fields
 0x438   ``SEQ_CQ_LEVEL``    RO      0            [9:0] entries held, [24:16] entries reserved
 ======  ==================  ======  ===========  =========================================================================================================
 
+The fields of ``SEQ_STATUS`` are listed below.
+
+=====  =========  ==========================================================================
+Bits   Field      Meaning
+=====  =========  ==========================================================================
+0      running    set from a start until the list ends, also while stopped or ending
+1      stopped    the list is paused by stop
+2      ending     the list has passed its last entry or an abort has acted, and it waits
+                  for the requests in flight
+3      done       the list has ended
+4      aborted    an abort has acted, which it does only while the list is running and not
+                  ending
+17:8   next       index of the next entry to issue, above last once the list has passed it
+28:20  in flight  requests taken by their ring queue whose completion is not yet written
+=====  =========  ==========================================================================
+
 ``SEQ_CQ_HEAD`` and ``SEQ_CQ_DATA`` pop like ``CPL_HEAD`` and ``CPL_DATA``.
 Host 2 uses 8-bit tickets and never reuses one in flight. With
 ``SeqEnable`` 0 the registers from 0x400 read zero.
