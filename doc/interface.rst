@@ -332,6 +332,9 @@ reserve    exclusive access to one node for this host                     no
 release    ends this host's reservation of one node                       no
 =========  =============================================================  =========
 
+Each host has a queue of eight requests on each ring, and a request stays in
+it until the engine accepts it.
+
 An rmw whose compare-and-write finds the register changed merges the current
 value returned by the node with the host data and mask again and sends a new
 compare-and-write, up to ``RMW_LIMIT`` compare-and-writes in all, after which
@@ -340,16 +343,22 @@ returns the last value read. A broadcast returns the number of ``OK``
 acknowledgements in ``data``, and the node bitmap of those acknowledgements
 stays readable in ``BCAST_MAP``. It ends ``OK`` when that number reaches the
 expected count, and ``PARTIAL`` at its last deadline otherwise, or at once
-when an acknowledgement carries any other code.
+when an acknowledgement carries any other code. An expected count of 0 is
+met by the first ``OK`` acknowledgement (data 1), or at the last deadline
+when no acknowledgement has come (data 0).
 
 Poll interval and timeout are counted in ticks of a shared timebase,
 ``TICK_DIV`` core cycles each (1 us at the default). The first read is sent
 at once. A further read is sent one interval after the previous read
-completed. The timeout is a timer of its own, started when the poll is
-accepted by the engine, and fires on the first tick at which the programmed
-number of ticks has passed, so a poll ends with ``POLL_TIMEOUT`` no earlier
-than programmed and no later than one tick after that. A read in flight when
-the timeout fires is abandoned and its tag quarantined.
+completed. A read answered ``BUSY`` or ``STALLED`` is also read again one
+interval later, and a read ending with any other code except ``OK`` ends the
+poll with that code and no data. The timeout is a timer of its own, started
+when the poll is accepted by the engine, and fires on the first tick at which
+the programmed number of ticks has passed, so a poll ends with
+``POLL_TIMEOUT`` no earlier than programmed and no later than one tick after
+that. A timeout of 0 fires at the first tick, so the poll can end
+``POLL_TIMEOUT`` before any read is answered. A read in flight when the
+timeout fires is abandoned and its tag quarantined.
 
 Completion codes
 ----------------
@@ -531,8 +540,8 @@ record for that host, member or not. A node is a member of group g (g below
 
 #. Retry flag set and no broadcast record for the host: no action, and an
    acknowledgement with code ``NO_RECORD`` is inserted by a member.
-#. The broadcast record holds s and is applied: the acknowledgement is
-   inserted again and the write is not repeated.
+#. The broadcast record holds s and is applied: a member inserts the
+   acknowledgement again and the write is not repeated.
 #. Otherwise a member with a free queue entry for the host queues the write,
    marks the record applied when it completes and inserts an
    acknowledgement. A member whose entry is busy and every non-member record
@@ -922,11 +931,19 @@ Bits    Field       Meaning
 ======  ==========  ======================================================================
 143     valid       a completion is shown in bits 48 to 0
 142     core_reset  the core is in reset as seen from TCK
-141     refused     the last Update-DR was refused
+141     refused     the request of the last Update-DR with bit 143 set was refused
 140     crossing    the last request is still crossing, scan again
 139:49  zero
-48:0    completion  ``host_cpl_t`` with host 1, ring, TAP ticket, code, ``has_data``, data
+48:47   host        1, the TAP
+46:45   ring        ring of the completion
+44:37   ticket      TAP ticket
+36:33   code        completion code
+32      has_data    data follows
+31:0    data        data of the completion
 ======  ==========  ======================================================================
+
+Bits 48 to 0 hold ``host_cpl_t`` of the oldest completion, and read zero while
+bit 143 is clear. An Update-DR with bit 143 clear leaves bit 141 unchanged.
 
 A request is refused, and has no effect, when the TAP's eight completion
 entries (held or reserved) are all in use, when the core is in reset, when
@@ -1005,6 +1022,22 @@ Offset  Name                Access  Reset        Fields
 0x434   ``SEQ_CQ_DATA``     RO      0            data of the head entry
 0x438   ``SEQ_CQ_LEVEL``    RO      0            [9:0] entries held, [24:16] entries reserved
 ======  ==================  ======  ===========  =========================================================================================================
+
+The fields of ``SEQ_STATUS`` are listed below.
+
+=====  =========  ==========================================================================
+Bits   Field      Meaning
+=====  =========  ==========================================================================
+0      running    set from a start until the list ends, also while stopped or ending
+1      stopped    the list is paused by stop
+2      ending     the list has passed its last entry or an abort has acted, and it waits
+                  for the requests in flight
+3      done       the list has ended
+4      aborted    an abort has acted, which it does only while the list is running and not
+                  ending
+17:8   next       index of the next entry to issue, above last once the list has passed it
+28:20  in flight  requests taken by their ring queue whose completion is not yet written
+=====  =========  ==========================================================================
 
 ``SEQ_CQ_HEAD`` and ``SEQ_CQ_DATA`` pop like ``CPL_HEAD`` and ``CPL_DATA``.
 Host 2 uses 8-bit tickets and never reuses one in flight. With
