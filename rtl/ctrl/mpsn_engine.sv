@@ -473,6 +473,7 @@ module mpsn_engine
       .busy_o           (busy),
       .in_use_o         (in_use),
       .node_count_i     (cfg_i.node_count),
+      .fail_limit_i     (cfg_i.fail_limit),
       .host_active_o    (host_active),
       .bcast_fence_o    (bcast_fence),
       .bcast_busy_o     (bcast_busy),

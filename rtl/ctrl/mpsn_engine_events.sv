@@ -11,6 +11,7 @@ module mpsn_engine_events
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic  [CasCountW-1:0] rmw_limit_i,
+    input logic  [    MissW-1:0] fail_limit_i,
     input slot_t [  NumTags-1:0] slot_i,
     input logic  [  NumTags-1:0] abandon_hit_i,
     input logic  [ NumNodes-1:0] map_i,
@@ -54,7 +55,8 @@ module mpsn_engine_events
     output logic               dl_end_o,
     output logic               dl_was_sent_o,
     output logic [NumTags-1:0] dl_retransmit_hit_o,
-    output logic [NumTags-1:0] dl_end_hit_o
+    output logic [NumTags-1:0] dl_end_hit_o,
+    output logic [NumTags-1:0] dl_again_hit_o
 );
 
   // Headers and slots are read one field group at a time
@@ -306,16 +308,27 @@ module mpsn_engine_events
   assign dl_was_sent_o = dl_slot.sent || dl_taking;
   assign dl_end_o = dl_live && deadline_last_i;
 
+  // A broadcast whose sync op went unanswered syncs the node again, until
+  // FAIL_LIMIT such phases in a row have passed
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic again_of(slot_t slot, logic taking, logic [MissW-1:0] limit);
+    return slot.op == OpBroadcast && slot.step == StepSync && (slot.sent || taking) &&
+        slot.misses < limit;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // The table takes the deadline per tag, so the tag select stays off the
   // path into the slots
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       logic live;
+      logic taking;
       live = deadline_valid_i && deadline_tag_i == tag_t'(t) && slot_i[t].state == SlotWait &&
           !abandon_hit_i[t] && !(evt_ends && evt_tag_q == tag_t'(t));
-      dl_retransmit_hit_o[t] = live && !deadline_last_i && slot_i[t].sent &&
-          !(take_valid_i && take_tag_i == tag_t'(t));
+      taking = take_valid_i && take_tag_i == tag_t'(t);
+      dl_retransmit_hit_o[t] = live && !deadline_last_i && slot_i[t].sent && !taking;
       dl_end_hit_o[t] = live && deadline_last_i;
+      dl_again_hit_o[t] = dl_end_hit_o[t] && again_of(slot_i[t], taking, fail_limit_i);
     end
   end
 

@@ -13,6 +13,7 @@ module mpsn_engine_pairs
     input logic [  CountW-1:0] node_count_i,
     input logic [NumNodes-1:0] failed_i,
     input logic [NumNodes-1:0] failed_clear_i,
+    input logic                result_wait_i,
 
     // Lookup for the next phase start
     input  host_t lookup_host_i,
@@ -239,7 +240,8 @@ module mpsn_engine_pairs
 
   // The next node to sync is kept per host in registers. They are stale in the
   // cycle after the pair state or the failed map changed, and a broadcast does
-  // not start then.
+  // not start then. A timeout result still to be applied to the failed map
+  // holds them stale as well, from the deadline to the mark.
   logic  [NumHosts-1:0] sync_any;
   node_t [NumHosts-1:0] sync_node;
   logic  [NumNodes-1:0] failed_q;
@@ -268,7 +270,7 @@ module mpsn_engine_pairs
       sync_any_o <= sync_any;
       sync_node_o <= sync_node;
       sync_stale_q <= sync_valid_i || unsync_q || lapse_q || bend_valid_q ||
-          (|failed_clear_i) || (failed_i != failed_q);
+          (|failed_clear_i) || (failed_i != failed_q) || result_wait_i;
       failed_q <= failed_i;
     end
   end

@@ -19,6 +19,9 @@ package mpsn_engine_pkg;
   localparam int unsigned NumPolls = 4;
   localparam int unsigned PollW = 2;
 
+  // Unanswered sync phases of a broadcast to one node, as wide as FAIL_LIMIT
+  localparam int unsigned MissW = 4;
+
   // Broadcasts of a host between two syncs of every node, half the number space
   localparam int unsigned BcastCountW = 7;
   localparam logic [BcastCountW-1:0] BcastLimit = BcastCountW'(64);
@@ -61,6 +64,7 @@ package mpsn_engine_pkg;
     logic                 returned;
     logic [AttemptW-1:0]  attempts;
     logic [CasCountW-1:0] cas_count;
+    logic [MissW-1:0]     misses;
     poll_t                poll;
     node_t                group;
     logic [CountW-1:0]    acks;

@@ -13,6 +13,7 @@ module mpsn_engine_table
     input logic                 rst_ni,
     input logic [CasCountW-1:0] rmw_limit_i,
     input logic [   CountW-1:0] node_count_i,
+    input logic [    MissW-1:0] fail_limit_i,
 
     // Admission
     input  logic                                   admit_valid_i,
@@ -330,6 +331,7 @@ module mpsn_engine_table
   seq_t                      fin_seq;
   logic      [  NumTags-1:0] dl_retransmit_hit;
   logic      [  NumTags-1:0] dl_end_hit;
+  logic      [  NumTags-1:0] dl_again_hit;
   logic                      dl_end;
   logic                      dl_was_sent;
 
@@ -337,6 +339,7 @@ module mpsn_engine_table
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .rmw_limit_i        (rmw_limit_i),
+      .fail_limit_i       (fail_limit_i),
       .slot_i             (slot_q),
       .abandon_hit_i      (abandon_hit),
       .map_i              (map),
@@ -374,7 +377,8 @@ module mpsn_engine_table
       .dl_end_o           (dl_end),
       .dl_was_sent_o      (dl_was_sent),
       .dl_retransmit_hit_o(dl_retransmit_hit),
-      .dl_end_hit_o       (dl_end_hit)
+      .dl_end_hit_o       (dl_end_hit),
+      .dl_again_hit_o     (dl_again_hit)
   );
 
   assign phase_timeout_o = dl_end;
@@ -435,8 +439,9 @@ module mpsn_engine_table
   // Broadcast end
   // ===========================================================================
 
-  // A broadcast that ends PARTIAL or TIMEOUT leaves the nodes' broadcast
-  // records in doubt, so every node of the ring is synced before the next one
+  // A broadcast that ends PARTIAL leaves the nodes' broadcast records in
+  // doubt, so every node of the ring is synced before the next one. One that
+  // ends before its broadcast phase was sent leaves them as they were.
   logic  bend_valid;
   host_t bend_host;
   logic  bend_fail;
@@ -449,9 +454,9 @@ module mpsn_engine_table
       bend_valid = 1'b1;
       bend_fail  = ack_bad;
     end else if (dl_end && dl_slot.op == OpBroadcast) begin
-      bend_valid = 1'b1;
+      bend_valid = !(|dl_again_hit);
       bend_host  = dl_slot.host;
-      bend_fail  = (dl_slot.step == StepBcast) ? dl_slot.acks < dl_slot.wanted : dl_was_sent;
+      bend_fail  = dl_slot.step == StepBcast && dl_slot.acks < dl_slot.wanted;
     end else if (start_refuse && st_slot.op == OpBroadcast) begin
       bend_valid = 1'b1;
       bend_host  = st_slot.host;
@@ -491,6 +496,7 @@ module mpsn_engine_table
       .fin_has_data_i     (fin_has_data),
       .dl_retransmit_hit_i(dl_retransmit_hit),
       .dl_end_hit_i       (dl_end_hit),
+      .dl_again_hit_i     (dl_again_hit),
       .release_valid_i    (release_valid_i),
       .release_tag_i      (release_tag_i),
       .start_tag_i        (st_tag),
@@ -526,12 +532,19 @@ module mpsn_engine_table
   // Pair state
   // ===========================================================================
 
+  // A timeout result on its way to the recovery manager can mark a node
+  // failed, which the next node to sync must see
+  logic result_wait;
+
+  assign result_wait = (|(res_pend_q & res_tmo_q)) || (result_valid_o && result_timeout_o);
+
   mpsn_engine_pairs u_pairs (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .node_count_i(node_count_i),
       .failed_i(failed_i),
       .failed_clear_i(failed_clear_i),
+      .result_wait_i(result_wait),
       .lookup_host_i(lookup_host),
       .lookup_node_i(lookup_node),
       .lookup_seq_o(lookup_seq),

@@ -40,6 +40,7 @@ module mpsn_engine_update
     // Deadlines and releases
     input logic [NumTags-1:0] dl_retransmit_hit_i,
     input logic [NumTags-1:0] dl_end_hit_i,
+    input logic [NumTags-1:0] dl_again_hit_i,
     input logic release_valid_i,
     input tag_t release_tag_i,
 
@@ -157,12 +158,22 @@ module mpsn_engine_update
         end
       end
 
-      // last deadline without a final answer
-      if (dl_end_hit_i[t]) begin
+      // last deadline without a final answer, or a broadcast's sync op that
+      // is sent again on a new phase
+      if (dl_again_hit_i[t]) begin
+        slot_d[t].state = SlotQuar;
+        slot_d[t].tx_pending = 1'b0;
+        slot_d[t].cont = 1'b1;
+        slot_d[t].misses = slot_i[t].misses + 1'b1;
+        end_pend_d[t] = 1'b1;
+        end_quar_d[t] = 1'b1;
+        res_pend_d[t] = 1'b1;
+        res_tmo_d[t] = 1'b1;
+      end else if (dl_end_hit_i[t]) begin
         slot_d[t].state = SlotQuar;
         slot_d[t].tx_pending = 1'b0;
         slot_d[t].cont = 1'b0;
-        slot_d[t].code = was_sent ? CplTimeout : CplNotSent;
+        slot_d[t].code = (was_sent && slot_i[t].op != OpBroadcast) ? CplTimeout : CplNotSent;
         slot_d[t].has_data = 1'b0;
         cpl_pend_d[t] = slot_i[t].op != OpPoll;
         end_pend_d[t] = 1'b1;
@@ -193,6 +204,9 @@ module mpsn_engine_update
           slot_d[t].attempts = '0;
           slot_d[t].step = start_step_i;
           slot_d[t].node = start_node_i;
+          if (start_node_i != slot_i[t].node) begin
+            slot_d[t].misses = '0;
+          end
           slot_d[t].acks = '0;
           slot_d[t].seq = start_seq_i;
           slot_d[t].phase_addr = start_addr_i;
