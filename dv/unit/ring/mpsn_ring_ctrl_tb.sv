@@ -779,17 +779,15 @@ module mpsn_ring_ctrl_tb #(
     wait_idle();
   endtask
 
-  // A node within NODE_COUNT never answers: its sync times out until the node
-  // is marked failed, and the broadcast then goes ahead without it
+  // A node within NODE_COUNT never answers: its sync op is sent again until
+  // the node is marked failed, and the broadcast then goes ahead without it
   task automatic run_bcast_absent();
     ticket_t ticket;
     for (int n = 0; n < int'(num_nodes); n++) begin
       directed(0, OpWrite, node_t'(n), 16'h8001, 32'h4, CplOk);
     end
-    for (int i = 0; i < int'(fail_limit); i++) begin
-      bcast_req(1, 2, 16'h0046, 32'hB1B1_0000 + i, num_nodes, CplTimeout, -1, ticket);
-      wait_idle();
-    end
+    bcast_req(1, 2, 16'h0046, 32'hB1B1_00FE, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
     if (!status.failed[num_nodes]) begin
       fail("the absent node is not marked failed");
     end
@@ -1659,8 +1657,9 @@ module mpsn_ring_ctrl_tb #(
     end
   endtask
 
-  // A broadcast that ends PARTIAL at its last deadline, or TIMEOUT on a sync
-  // op ahead of it, leaves every node of the ring to be synced again
+  // A broadcast that ends PARTIAL at its last deadline leaves every node of
+  // the ring to be synced again, and one that ends NOT_SENT on a sync op ahead
+  // of it leaves the other nodes synced
   task automatic run_bcast_short();
     ticket_t     ticket;
     int unsigned previous[NumNodes];
@@ -1703,28 +1702,160 @@ module mpsn_ring_ctrl_tb #(
     end
     expect_bcast(members_of(2), 16'h00E0, 32'hE0E0_0003);
 
-    // TIMEOUT on the sync op to the last node, which host 1 syncs last
+    // NOT_SENT on the sync op to the last node, which host 1 syncs last, with
+    // FAIL_LIMIT 0 so that the broadcast does not wait for a failed mark
+    cfg.fail_limit = 0;
     u_ring.deaf_node = int'(num_nodes) - 1;
-    bcast_req(1, 2, 16'h00E1, 32'hE1E1_0001, num_nodes, CplTimeout, -1, ticket);
+    bcast_req(1, 2, 16'h00E1, 32'hE1E1_0001, num_nodes, CplNotSent, -1, ticket);
     wait_idle();
 
     // The last attempt may still be on the ring when the phase ends, so the
     // node stays deaf until it has come back unserved.
     repeat (200) @(posedge clk);
     u_ring.deaf_node = -1;
+    cfg.fail_limit = 4'(fail_limit);
     for (int n = 0; n < int'(num_nodes); n++) begin
       previous[n] = u_ring.syncs[n][1];
       if (previous[n] != ((n < int'(num_nodes) - 1) ? 1 : 0)) begin
-        fail($sformatf("%0d sync ops to node %0d before the TIMEOUT", previous[n], n));
+        fail($sformatf("%0d sync ops to node %0d before the NOT_SENT", previous[n], n));
       end
     end
 
     bcast_req(1, 2, 16'h00E1, 32'hE1E1_0002, num_nodes, CplOk, num_nodes, ticket);
     wait_idle();
-    for (int n = 0; n < int'(num_nodes); n++) begin
-      expect_sync(1, node_t'(n), previous[n], "after TIMEOUT on a sync op");
+    expect_sync(1, node_t'(num_nodes - 1), previous[num_nodes-1], "after NOT_SENT on a sync op");
+    for (int n = 0; n < int'(num_nodes) - 1; n++) begin
+      if (u_ring.syncs[n][1] != previous[n]) begin
+        fail($sformatf("node %0d synced again after a broadcast that ended NOT_SENT", n));
+      end
     end
     expect_bcast(members_of(2), 16'h00E1, 32'hE1E1_0002);
+  endtask
+
+  // A node within NODE_COUNT never answers, and the host's first broadcast on
+  // the ring waits for it. The sync op is sent again, one phase at a time,
+  // until fail-fast marks the node failed, and the broadcast then goes out as
+  // one request. With FAIL_LIMIT 0 no mark comes, and the broadcast ends
+  // NOT_SENT after one unanswered sync phase, with nothing broadcast.
+  function automatic int sync_phases_of(int host, int node, int from);
+    int count;
+    count = 0;
+    for (int k = from; k < phases.size(); k++) begin
+      if (phases[k].host == host && phases[k].node == node && phases[k].op == PktSync) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic run_bcast_wait();
+    localparam int Attempt = 500;
+    localparam int Retry = 1;
+    localparam int Quarantine = 600;
+    localparam int PhaseTime = (Retry + 1) * Attempt + 16;
+    ticket_t ticket;
+    int      silent;
+    int      first;
+    int      span;
+    int      bound;
+    int      count;
+
+    // members of group 0, set by host 1 so that every pair of host 0 is
+    // still unsynchronized
+    silent = int'(num_nodes);
+    repeat (QuarantineTime + 32) @(posedge clk);
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      directed(1, OpWrite, node_t'(n), 16'h8001, 32'h1, CplOk);
+    end
+    cfg.attempt_time = Attempt;
+    cfg.retry_limit  = Retry;
+    cfg.quarantine_time = Quarantine;
+
+    first = phases.size();
+    bcast_first_tx = -1;
+    if (fail_limit != 0) begin
+      bcast_req(0, 0, 16'h00F0, 32'hF0F0_0001, num_nodes, CplOk, num_nodes, ticket);
+    end else begin
+      bcast_req(0, 0, 16'h00F0, 32'hF0F0_0001, num_nodes, CplNotSent, -1, ticket);
+    end
+    wait_idle();
+
+    // A sync phase of each node, and up to FAIL_LIMIT + 1 of the silent one,
+    // then the broadcast phase
+    span  = int'(done_cycle[0][int'(ticket)]) - int'(accept_cycle[0][int'(ticket)]);
+    bound = (int'(num_nodes + 1) * int'(fail_limit + 1) + 1) * PhaseTime + 32 + 64;
+    count = sync_phases_of(0, silent, first);
+    $display("bcast wait: FAIL_LIMIT %0d, ended %0d cycles after acceptance, %0d sync phases to node %0d",
+             fail_limit, span, count, silent);
+    if (span > bound) begin
+      fail($sformatf("broadcast ended %0d cycles after acceptance, bound %0d", span, bound));
+    end
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      if (sync_phases_of(0, n, first) != 1) begin
+        fail($sformatf("%0d sync phases to node %0d, which answers", sync_phases_of(0, n, first), n));
+      end
+    end
+
+    if (fail_limit != 0) begin
+      if (count != int'(fail_limit)) begin
+        fail($sformatf("%0d sync phases to the silent node, FAIL_LIMIT is %0d", count, fail_limit));
+      end
+      if (span < int'(fail_limit) * (Retry + 1) * Attempt) begin
+        fail($sformatf("broadcast ended %0d cycles after acceptance, before its sync phases", span));
+      end
+      if (!status.failed[silent]) begin
+        fail("the silent node is not marked failed");
+      end
+      if (status.bcast_map != members_of(0)) begin
+        fail($sformatf("acknowledgement map %h, expected %h", status.bcast_map, members_of(0)));
+      end
+      expect_bcast(members_of(0), 16'h00F0, 32'hF0F0_0001);
+    end else begin
+      if (count != 1) begin
+        fail($sformatf("%0d sync phases to the silent node with FAIL_LIMIT 0", count));
+      end
+      if (done_has_data[0][int'(ticket)]) begin
+        fail("NOT_SENT broadcast completion carries data");
+      end
+      if (bcast_first_tx >= 0) begin
+        fail($sformatf("broadcast packet sent at cycle %0d, the broadcast ended NOT_SENT",
+                       bcast_first_tx));
+      end
+      if (status.failed != '0) begin
+        fail($sformatf("nodes %h marked failed with FAIL_LIMIT 0", status.failed));
+      end
+      for (int n = 0; n < int'(num_nodes); n++) begin
+        if (u_ring.reg_read(n, 16'h00F0) != u_ring.reg_init(n, 16'h00F0)) begin
+          fail($sformatf("node %0d applied a broadcast that ended NOT_SENT", n));
+        end
+      end
+
+      // the wait ends for good once NODE_COUNT leaves the silent node out
+      cfg.node_count = CountW'(num_nodes);
+      bcast_req(0, 0, 16'h00F0, 32'hF0F0_0002, num_nodes, CplOk, num_nodes, ticket);
+      wait_idle();
+      expect_bcast(members_of(0), 16'h00F0, 32'hF0F0_0002);
+      return;
+    end
+
+    // A node that answers its second sync op: host 2 waits out one phase on
+    // node 1 and goes ahead with every member
+    first = phases.size();
+    u_ring.deaf_node = 1;
+    bcast_req(2, 0, 16'h00F1, 32'hF1F1_0001, num_nodes, CplOk, num_nodes, ticket);
+    while (!events.phase_timeout) begin
+      @(posedge clk);
+    end
+    u_ring.deaf_node = -1;
+    wait_idle();
+    if (sync_phases_of(2, 1, first) != 2) begin
+      fail($sformatf("%0d sync phases to node 1, which answered the second",
+                     sync_phases_of(2, 1, first)));
+    end
+    if (status.failed[1]) begin
+      fail("node 1 marked failed after one unanswered sync phase");
+    end
+    expect_bcast(members_of(0), 16'h00F1, 32'hF1F1_0001);
   endtask
 
   // ===========================================================================
@@ -1766,6 +1897,10 @@ module mpsn_ring_ctrl_tb #(
       "bcast_absent": begin
         fail_limit = 2;
       end
+      "bcast_wait": begin
+        if (!$value$plusargs("fail_limit=%d", fail_limit)) fail_limit = 2;
+        watch_wire = 1'b1;
+      end
       "fault_meet": begin
         fail_limit = 1;
         ready_pct = 100;
@@ -1796,7 +1931,7 @@ module mpsn_ring_ctrl_tb #(
     cfg.alpha = 7;
     cfg.delta = 6;
     cfg.down_time = 24'h10_0000;
-    cfg.node_count = CountW'(num_nodes + (test_name == "bcast_absent"));
+    cfg.node_count = CountW'(num_nodes + (test_name inside {"bcast_absent", "bcast_wait"}));
 
     repeat (5) @(posedge clk);
     ring_rst_n = 1'b1;
@@ -1820,6 +1955,7 @@ module mpsn_ring_ctrl_tb #(
       "reserve_bcast": run_reserve_bcast();
       "m8": run_m8();
       "bcast_short": run_bcast_short();
+      "bcast_wait": run_bcast_wait();
       default: begin
         run_random();
         wait_idle();
@@ -1931,9 +2067,18 @@ module mpsn_ring_ctrl_tb #(
   // Completion latency from the last deadline, for requests that end there.
   // The phase timeout event follows the deadline by one cycle.
 
+  // A broadcast that sends its sync op again on a new phase ends no request
+  // at that deadline. Its tag is then quarantined with the continuation.
+  tag_t deadline_tag_q = '0;
+
+  always @(posedge clk) begin
+    deadline_tag_q <= u_dut.deadline_tag;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (events.phase_timeout) begin
+      if (events.phase_timeout && !(u_dut.u_engine.slot[deadline_tag_q].op == OpBroadcast &&
+                                    u_dut.u_engine.slot[deadline_tag_q].cont)) begin
         deadline_cycles.push_back(cycles - 1);
       end
       if (cpl_valid && !presented_q && cpl.code inside {CplTimeout, CplNotSent} &&
