@@ -447,8 +447,8 @@ trips. The bound of a request is::
    phases x ((R+1) x T + 16) + 32 + 2 x worst round trip of its ring
 
 The phases are those the op may take: one, one more for a sync op,
-``RMW_LIMIT`` more for an rmw, and one for each node of the ring for a
-broadcast that synchronizes the ring first. The 16 cycles cover the deadline
+``RMW_LIMIT`` more for an rmw, and ``FAIL_LIMIT`` + 1 for each node of the
+ring for a broadcast that synchronizes the ring first. The 16 cycles cover the deadline
 scan and the 32 the hand-over of the completion. A poll adds its programmed
 timeout and one poll interval, in ticks. T and R are the larger of their
 values at acceptance and at completion, because either may have been in
@@ -513,7 +513,7 @@ Code                   APB              TAP              Sequencer
 ``NOT_SENT``, up       1,517 of 3,064   1,513 of 3,064   1,515 of 3,064
 ``NOT_SENT``, down     8,009 of 8,064   8,014 of 8,064   8,009 of 8,064
 ``POLL_TIMEOUT``       2,807 of 20,048  2,977 of 36,448  3,030 of 36,448
-``PARTIAL``            6,006 of 6,048   260 of 30,112    6,190 of 30,112
+``PARTIAL``            6,006 of 6,048   260 of 126,368   6,190 of 126,368
 =====================  ===============  ===============  ===============
 
 A phase that ends at its last deadline (``NOT_SENT``, and ``PARTIAL`` with
@@ -521,9 +521,9 @@ a silent member) comes within 60 cycles of its bound, because the bound is
 that deadline plus the allowances for the scan, the hand-over and the round
 trips. The TAP broadcast ends at once on the ``INST_RESET``
 acknowledgement. The bounds
-of the TAP and sequencer polls and broadcasts include a sync phase, or one
-for each node of the ring, because those pairs were not synchronized
-before.
+of the TAP and sequencer polls and broadcasts include a sync phase, or
+``FAIL_LIMIT`` + 1 for each node of the ring, because those pairs were not
+synchronized before.
 
 Node Counters
 =============

@@ -575,6 +575,7 @@ package mpsn_tb_env_pkg;
       int              tick;
       int              interval;
       int              rmw_limit;
+      int              fail_limit;
       int              h;
       int              c;
       int              r;
@@ -625,11 +626,12 @@ package mpsn_tb_env_pkg;
                                                              : model.csr_field(RegTickDiv);
       tick      = (tick == 0) ? 1 : tick;
       rmw_limit = (model.csr_field(RegRmwLimit) == 0) ? 1 : model.csr_field(RegRmwLimit);
+      fail_limit = model.csr_field(RegFailLimit);
       interval  = (t.poll_interval < 1) ? 1 : t.poll_interval;
       phase_time = longint'(retry + 1) * attempt + 16;
       case (t.op)
         OpRmw:       allowed = 1 + rmw_limit + ((syncs != 0) ? 1 : 0);
-        OpBroadcast: allowed = 1 + ((syncs != 0) ? ring_nodes[r] : 0);
+        OpBroadcast: allowed = 1 + ((syncs != 0) ? ring_nodes[r] * (fail_limit + 1) : 0);
         default:     allowed = 1 + ((syncs != 0) ? 1 : 0);
       endcase
       if (t.op != OpPoll && phases > allowed) begin
