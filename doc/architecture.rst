@@ -139,6 +139,16 @@ and a deadline is raised only for a tag that the recovery manager holds as
 waiting. The engine raises ``end_valid`` for every tag whose phase ends,
 whatever the cause, in the cycle the tag leaves the waiting state.
 
+A broadcast's sync phase that reaches its last deadline with its sync op
+sent ends the phase but not the request while the slot's count of
+unanswered sync phases to that node is below ``FAIL_LIMIT``. The tag is
+quarantined with its continuation, the timeout result goes to the recovery
+manager, and the broadcast moves to a free tag as the compare-and-write of
+an rmw does. The count restarts when the broadcast's next phase names
+another node. The next node to sync is held stale until every timeout
+result has reached the recovery manager and the failed map it may change
+has been seen, so a node marked failed by the last result is skipped.
+
 Ring controller ports
 ---------------------
 

@@ -411,6 +411,24 @@ way, by a concrete failing case. They are listed below.
      - ``tb_tap_reset_held`` (failed on the earlier design), which times
        every APB write accepted on the four rings during the earlier
        session against the retry budget from its acceptance
+   * - DR-28
+     - Ring 1 carries three nodes of group 0 and ``NODE_COUNT`` gives four,
+       with ``ATTEMPT_TIME`` 500, ``RETRY_LIMIT`` 1 and ``FAIL_LIMIT`` 2.
+       The first broadcast of host 0 on the ring ended ``TIMEOUT`` with no
+       data when the sync phase of node 3 reached its last deadline, and no
+       broadcast packet was ever sent. Each later broadcast of the host
+       synced every node again and ended the same way until node 3 was
+       marked failed, and with ``FAIL_LIMIT`` 0 every one did, for good.
+     - high
+     - A broadcast's sync op that goes unanswered is sent again on a new
+       phase until the node answers or is marked failed. After
+       ``FAIL_LIMIT`` + 1 such phases in a row to one node, the broadcast
+       ends ``NOT_SENT``, and the nodes that answered stay synchronized
+       ("Host Requests and Completions", Retry budget; "Controller
+       Behaviour", Tags and sequence numbers and Quarantine and fail-fast).
+     - ``ring_bcast_wait_1`` and ``ring_bcast_wait_fail0`` (both failed on
+       the earlier design), ``ring_bcast_absent_1`` and
+       ``ring_bcast_short_1``
 
 Wavelength-Lock Controller
 ==========================

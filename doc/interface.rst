@@ -405,18 +405,32 @@ t0 + (R+1) x T, where T is ``ATTEMPT_TIME`` and R is ``RETRY_LIMIT``, both
 taken when the tag is allocated. Deadlines are found by a scan of the tags
 and act 1 to 16 cycles after their time, and the completion is presented to
 its host within 32 cycles of the end of the phase.
-The budgets per operation are listed below, each increased by one phase when
-the host and node pair must be synchronized first.
+The budgets per operation are listed below. A unicast budget is increased
+by one sync phase when the host and node pair must be synchronized first.
 
-===========  ===============================================================================================
+===========  ====================================================================================================
 Operation    Budget
-===========  ===============================================================================================
+===========  ====================================================================================================
 read, write  one phase
 rmw          one read phase and up to ``RMW_LIMIT`` compare-and-write phases
 poll         until its timeout plus one tick, each read one phase
-broadcast    one phase, plus the synchronization of every node of the ring before the host's first broadcast
+broadcast    one phase, after up to ``FAIL_LIMIT`` + 1 sync phases for each node of the ring when the host's
+             broadcasts on the ring must be synchronized first
 reserve      until no other host's tag names the node, see below
-===========  ===============================================================================================
+===========  ====================================================================================================
+
+A request whose sync phase ends without a final answer ends ``TIMEOUT``, or
+``NOT_SENT`` when the sync op was never sent. A broadcast whose sync op was
+sent is the exception. It sends its sync ops one node at a time, and a node
+whose sync phase ends without a final answer is sent its sync op again on a
+new phase, until the node answers or is marked failed. After
+``FAIL_LIMIT`` + 1 sync phases in a row to one node without a final answer
+the broadcast ends ``NOT_SENT`` with no data, at the last deadline of the
+last of them, so with ``FAIL_LIMIT`` 0 at the first. A broadcast whose sync op was never sent
+also ends ``NOT_SENT``. Its write was then sent to no node. A broadcast
+therefore starts at most ``NODE_COUNT`` x (``FAIL_LIMIT`` + 1) sync phases
+before its broadcast phase, unless firmware clears a failed mark meanwhile,
+which makes that node unsynchronized again.
 
 A request waits in its host's ring queue before its tag is allocated, and
 that time is not part of its budget.
@@ -647,11 +661,14 @@ firmware clears the node's failed mark, when the node answers
 because the node's record may then hold a number the engine will reuse.
 
 A host's first broadcast on a ring waits until every node of that ring
-(``NODE_COUNT``) is synchronized for that host or failed. The host's
-broadcasts on the ring become unsynchronized again when a broadcast ends
-with ``PARTIAL`` or ``TIMEOUT``, and after 64 broadcasts since the last
-synchronization, so a node that missed every broadcast of a whole sequence
-number cycle still holds no record that a new broadcast can match.
+(``NODE_COUNT``) is synchronized for that host or failed. A node that does
+not answer its sync op is sent another, so that fail-fast can mark it failed
+(see Retry budget for the limit). The host's broadcasts on the ring become
+unsynchronized again when a broadcast ends with ``PARTIAL``, and after 64
+broadcasts since the last synchronization, so a node that missed every
+broadcast of a whole sequence number cycle still holds no record that a new
+broadcast can match. A broadcast that ends ``NOT_SENT`` leaves the nodes
+synchronized that answered its sync ops.
 
 Matching
 --------
@@ -672,7 +689,10 @@ answered is quarantined for ``QUARANTINE_TIME`` cycles before it is reused, so a
 response never matches a later transaction. An attempt that the transmitter
 takes in the cycle the phase ends counts as sent. Each node has a counter of
 consecutive unicast phases that ended with ``TIMEOUT``, which any other final
-answer clears and which ``NOT_SENT`` leaves alone. At ``FAIL_LIMIT`` the node is
+answer clears and which ``NOT_SENT`` leaves alone. A sync phase of a broadcast
+that ends without a final answer after its sync op was sent counts as a
+``TIMEOUT`` of its node here and in the fault log, whether or not the
+broadcast ends with it. At ``FAIL_LIMIT`` the node is
 marked failed and requests to it end with ``NODE_FAILED`` until firmware
 clears the mark.
 
