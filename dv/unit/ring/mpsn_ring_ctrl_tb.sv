@@ -1839,7 +1839,11 @@ module mpsn_ring_ctrl_tb #(
     end
 
     // A node that answers its second sync op: host 2 waits out one phase on
-    // node 1 and goes ahead with every member
+    // node 1 and goes ahead with every member. FAIL_LIMIT 1 would mark node 1
+    // failed after that phase.
+    if (fail_limit < 2 || num_nodes < 2) begin
+      return;
+    end
     first = phases.size();
     u_ring.deaf_node = 1;
     bcast_req(2, 0, 16'h00F1, 32'hF1F1_0001, num_nodes, CplOk, num_nodes, ticket);
