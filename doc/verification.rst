@@ -826,6 +826,15 @@ verification documents, section Known Issues.
        blocks are left out because every point they hit was hit by the tests
        that stay, which saves those builds. Every left-out test runs in
        ``make test``.
+   * - Fault records of a broadcast's sync phases
+     - The reference model predicts fault records from completions alone.
+       For a broadcast that ends ``NOT_SENT`` it expects a ``NOT_SENT``
+       record, where the controller writes a ``TIMEOUT`` record of the
+       silent node for each unanswered sync phase ("Controller Behaviour",
+       Quarantine and fail-fast). No test runs the fault-log prediction
+       with such a broadcast. ``ring_bcast_wait_1`` and
+       ``ring_bcast_wait_fail0`` check the completion, the sync phases on
+       the wire and the failed mark.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet
