@@ -223,12 +223,16 @@ under a response header, and a corrupted header address is caught by the
 CRC-16 even where the HEC misses it.
 
 The payload is scrambled so that repeated register data cannot form good
-headers at a false byte phase. The CRC-16 state after header byte 4 is the
-seed of a 16-bit Fibonacci shift register with taps x^16+x^14+x^13+x^11+1.
-Each step outputs bit 15 of the state and shifts in the XOR of bits 15, 13,
-12 and 10. The first 64 output bits, most significant bit of byte 6 first,
-are added (XOR) to the payload. The functions ``hec_of``, ``crc16_hdr``,
-``scramble_key`` and ``crc16_payload`` of ``mpsn_pkg`` compute these values.
+headers at a false byte phase. The key register is a 16-bit register loaded
+with the CRC-16 state after header byte 4. Each step outputs bit 13 of the
+register and then steps it as the CRC-16 register steps with that bit as its
+data bit: the register shifts left by one, and 0x1021 is added (XOR) when
+bits 15 and 13 differed. The first 64 output bits, most significant bit of
+byte 6 first, are added (XOR) to the payload. Over a zero plain payload the
+key register therefore holds the CRC-16 state of the bytes sent. Its states
+form one cycle of the 65,535 nonzero values, so that state is never zero for
+a nonzero seed. The functions ``hec_of``, ``crc16_hdr``, ``scramble_key``
+and ``crc16_payload`` of ``mpsn_pkg`` compute these values.
 
 A node that converts a request sends fresh check bytes, the CRC-16 of bytes
 0 to 13 as it sends them. When the conversion was not verified it adds the
@@ -247,18 +251,18 @@ used by the test ``pkt_vectors``.
 ==  =================================================  ===============================================
 ID  Packet                                             Bytes 0 to 15
 ==  =================================================  ===============================================
-V1  idle                                               00 00 00 00 00 55 11 0C FC C7 71 0F 1C A8 A4 3F
-V2  write, node 5, tag 3, host 0, seq 5, addr 0010,    45 31 05 00 10 7F 92 9B C4 E7 1F F8 60 D6 EB 3B
+V1  idle                                               00 00 00 00 00 55 54 44 D7 13 14 C9 71 20 00 68
+V2  write, node 5, tag 3, host 0, seq 5, addr 0010,    45 31 05 00 10 7F 38 CA A4 7A EE 52 11 00 F5 C7
     data 12345678
-V3  V2 converted by node 5 to PENDING                  85 31 05 00 10 20 B3 17 85 05 19 9A 80 74 C6 D5
-V4  FINAL OK response to V2                            85 31 05 00 10 20 33 17 85 05 19 9A 80 74 3B 54
-V5  FINAL OK read response, node 63, tag 15, host 1,   BF F4 FF 80 00 62 5B 8C D2 A1 40 27 F4 88 F0 0F
+V3  V2 converted by node 5 to PENDING                  85 31 05 00 10 20 D4 26 CC F1 5A B4 62 67 C5 3E
+V4  FINAL OK response to V2                            85 31 05 00 10 20 54 26 CC F1 5A B4 62 67 38 BF
+V5  FINAL OK read response, node 63, tag 15, host 1,   BF F4 FF 80 00 62 C8 C3 13 55 D4 92 4D 32 59 EF
     retry, seq 127, addr 8000, data CAFEF00D
-V6  broadcast write, group 2, tag 7, host 2, seq 9,    C2 79 09 01 23 9C 6E 94 D9 25 73 04 47 BF 00 B3
+V6  broadcast write, group 2, tag 7, host 2, seq 9,    C2 79 09 01 23 9C 82 A0 06 03 2D 9A F7 7C 1E 8B
     addr 0123, data 0000ABCD
-V7  compare-and-write, node 9, tag 0, host 0, seq 33,  49 02 21 00 42 2B 9C 00 8C 07 5E 1B 15 DC 2A 93
+V7  compare-and-write, node 9, tag 0, host 0, seq 33,  49 02 21 00 42 2B 45 66 86 BE 60 D2 3C 12 E5 29
     addr 0042, expected 10, new 11
-V8  V2 with byte 3 XOR 10 before node 5, converted     85 31 05 10 10 20 92 9B C4 E7 1F F8 60 D6 CA 1E
+V8  V2 with byte 3 XOR 10 before node 5, converted     85 31 05 10 10 20 38 CA A4 7A EE 52 11 00 D4 E2
     with a bad HEC and marked
 ==  =================================================  ===============================================
 

@@ -51,6 +51,7 @@ package mpsn_pkg;
   localparam logic [15:0] Crc16Init    = 16'hFFFF;
   localparam logic [15:0] Crc16Poly    = 16'h1021;
   localparam logic [15:0] CrcFailMark  = 16'h5AC3;
+  localparam int unsigned KeyTap       = 13;
   localparam byte_t     Crc8Poly       = 8'h07;
   localparam logic [3:0] AlphaDefault  = 4'd7;
   localparam logic [3:0] DeltaDefault  = 4'd6;
@@ -335,14 +336,17 @@ package mpsn_pkg;
     return c;
   endfunction
 
-  // Payload key stream, x^16+x^14+x^13+x^11+1 Fibonacci register
+  // Payload key. The key register steps as the CRC-16 register does, with its
+  // own bit KeyTap as data, so over a zero plain payload it holds the CRC-16
+  // state of the bytes sent, which is never zero for a nonzero seed. A packet
+  // cut by a constant tail then checks good for one seed in 65,536 only.
   function automatic logic [8*PayloadBytes-1:0] scramble_key(logic [15:0] seed);
     logic [15:0] state;
     logic [8*PayloadBytes-1:0] key;
     state = seed;
     for (int i = 8 * PayloadBytes - 1; i >= 0; i--) begin
-      key[i] = state[15];
-      state  = {state[14:0], state[15] ^ state[13] ^ state[12] ^ state[10]};
+      key[i] = state[KeyTap];
+      state  = (state[15] ^ state[KeyTap]) ? ((state << 1) ^ Crc16Poly) : (state << 1);
     end
     return key;
   endfunction

@@ -230,8 +230,8 @@ package mpsn_tb_pkg;
     logic [63:0] k;
     s = seed;
     for (int i = 0; i < 64; i++) begin
-      k[63-i] = s[15];
-      s       = {s[14:0], ^{s[15], s[13], s[12], s[10]}};
+      k[63-i] = s[13];
+      s       = tb_crc16_step(s, s[13]);
     end
     return k;
   endfunction

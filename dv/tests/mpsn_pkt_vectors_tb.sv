@@ -40,27 +40,27 @@ module mpsn_pkt_vectors_tb;
     failures = 0;
 
     // Worked vectors
-    expect_pkt("V1 idle", tb_idle(), 128'h00_00_00_00_00_55_11_0C_FC_C7_71_0F_1C_A8_A4_3F);
+    expect_pkt("V1 idle", tb_idle(), 128'h00_00_00_00_00_55_54_44_D7_13_14_C9_71_20_00_68);
     expect_pkt("V2 write",
                tb_build(tb_hdr(1, 5, 3, 0, 1, 0, 5, 16'h0010), {32'h12345678, 32'h0}),
-               128'h45_31_05_00_10_7F_92_9B_C4_E7_1F_F8_60_D6_EB_3B);
+               128'h45_31_05_00_10_7F_38_CA_A4_7A_EE_52_11_00_F5_C7);
     expect_pkt("V3 pending",
                tb_build(tb_hdr(2, 5, 3, 0, 1, 0, 5, 16'h0010), tb_rsp_plain(0, 0, 0, 0, 0)),
-               128'h85_31_05_00_10_20_B3_17_85_05_19_9A_80_74_C6_D5);
+               128'h85_31_05_00_10_20_D4_26_CC_F1_5A_B4_62_67_C5_3E);
     expect_pkt("V4 final",
                tb_build(tb_hdr(2, 5, 3, 0, 1, 0, 5, 16'h0010), tb_rsp_plain(1, 0, 0, 0, 0)),
-               128'h85_31_05_00_10_20_33_17_85_05_19_9A_80_74_3B_54);
+               128'h85_31_05_00_10_20_54_26_CC_F1_5A_B4_62_67_38_BF);
     expect_pkt("V5 read response",
                tb_build(tb_hdr(2, 63, 15, 1, 0, 1, 127, 16'h8000),
                         tb_rsp_plain(1, 0, 0, 0, 32'hCAFEF00D)),
-               128'hBF_F4_FF_80_00_62_5B_8C_D2_A1_40_27_F4_88_F0_0F);
+               128'hBF_F4_FF_80_00_62_C8_C3_13_55_D4_92_4D_32_59_EF);
     expect_pkt("V6 broadcast",
                tb_build(tb_hdr(3, 2, 7, 2, 1, 0, 9, 16'h0123), {32'h0000ABCD, 32'h0}),
-               128'hC2_79_09_01_23_9C_6E_94_D9_25_73_04_47_BF_00_B3);
+               128'hC2_79_09_01_23_9C_82_A0_06_03_2D_9A_F7_7C_1E_8B);
     expect_pkt("V7 compare-and-write",
                tb_build(tb_hdr(1, 9, 0, 0, 2, 0, 33, 16'h0042), {32'h10, 32'h11}),
-               128'h49_02_21_00_42_2B_9C_00_8C_07_5E_1B_15_DC_2A_93);
-    expect_parse("V5 parse", 128'hBF_F4_FF_80_00_62_5B_8C_D2_A1_40_27_F4_88_F0_0F,
+               128'h49_02_21_00_42_2B_45_66_86_BE_60_D2_3C_12_E5_29);
+    expect_parse("V5 parse", 128'hBF_F4_FF_80_00_62_C8_C3_13_55_D4_92_4D_32_59_EF,
                  tb_rsp_plain(1, 0, 0, 0, 32'hCAFEF00D));
 
     // Kind change of a node: HEC offset 0x5F

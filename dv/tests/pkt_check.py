@@ -21,6 +21,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HEC_POLY = 0b1_0000_0111          # x^8+x^2+x+1
 CRC_POLY = 0b1_0001_0000_0010_0001  # x^16+x^12+x^5+1
 HEC_COSET = 0x55
+KEY_TAP = 13
 
 
 def poly_mod(value, nbits, poly, degree):
@@ -45,14 +46,14 @@ def crc16(data, init=0xFFFF):
 
 
 def key_stream(seed, nbits=64):
+    """Key register: steps as the CRC-16 register with its own bit 13 as data."""
     state = seed
     out = 0
     for _ in range(nbits):
-        top = state >> 15 & 1
-        out = out << 1 | top
-        feedback = top ^ (state >> 13 & 1) ^ (state >> 12 & 1) ^ (state >> 10 & 1)
-        state = (state << 1 | feedback) & 0xFFFF
-    return out.to_bytes(nbits // 8, "big")
+        data = state >> KEY_TAP & 1
+        out = out << 1 | data
+        state = poly_mod(state << 1 ^ data << 16, 17, CRC_POLY, 16)
+    return list(out.to_bytes(nbits // 8, "big"))
 
 
 def header(kind, node, tag, host, op, retry, seq, addr):

@@ -527,10 +527,10 @@ module mpsn_delin_tb;
     v2.op = PktWrite;
     v2.seq = 7'd5;
     v2.addr = 16'h0010;
-    if (build('0, '0) !== 128'h00_00_00_00_00_55_11_0C_FC_C7_71_0F_1C_A8_A4_3F) fail("V1 differs");
+    if (build('0, '0) !== 128'h00_00_00_00_00_55_54_44_D7_13_14_C9_71_20_00_68) fail("V1 differs");
     if (build(
             v2, {32'h12345678, 32'h0}
-        ) !== 128'h45_31_05_00_10_7F_92_9B_C4_E7_1F_F8_60_D6_EB_3B) begin
+        ) !== 128'h45_31_05_00_10_7F_38_CA_A4_7A_EE_52_11_00_F5_C7) begin
       fail("V2 differs");
     end
 

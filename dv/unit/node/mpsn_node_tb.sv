@@ -185,11 +185,16 @@ module mpsn_node_tb;
 
   function automatic plain_t key_of(logic [15:0] seed);
     logic [15:0] state;
+    logic        feedback;
     plain_t      key;
     state = seed;
     for (int i = 63; i >= 0; i--) begin
-      key[i] = state[15];
-      state  = {state[14:0], state[15] ^ state[13] ^ state[12] ^ state[10]};
+      key[i]   = state[13];
+      feedback = state[15] ^ state[13];
+      state    = {state[14:0], 1'b0};
+      if (feedback) begin
+        state = state ^ 16'h1021;
+      end
     end
     return key;
   endfunction
@@ -279,7 +284,7 @@ module mpsn_node_tb;
     return header;
   endfunction
 
-  localparam pkt_bytes_t IdlePkt = 128'h000000000055110CFCC7710F1CA8A43F;
+  localparam pkt_bytes_t IdlePkt = 128'h0000000000555444D71314C971200068;
 
   task automatic check_vectors();
     hdr_t v2;
@@ -291,17 +296,17 @@ module mpsn_node_tb;
     v6 = make_hdr(KindBroadcast, 6'd2, 4'd7, 2'd2, PktWrite, 1'b0, 7'd9, 16'h0123);
     v7 = make_hdr(KindRequest, 6'd9, 4'd0, 2'd0, PktCas, 1'b0, 7'd33, 16'h0042);
     check(build('0, '0) == IdlePkt, "vector V1");
-    check(build(v2, {32'h12345678, 32'h0}) == 128'h45310500107F929BC4E71FF860D6EB3B, "vector V2");
+    check(build(v2, {32'h12345678, 32'h0}) == 128'h45310500107F38CAA47AEE521100F5C7, "vector V2");
     check(convert(build(v2, {32'h12345678, 32'h0}), rsp(1'b0, 4'h0, 1'b0, 1'b0, '0), 1'b1) ==
-          128'h853105001020B3178505199A8074C6D5, "vector V3");
+          128'h853105001020D426CCF15AB46267C53E, "vector V3");
     check(build(as_response(v2), rsp(1'b1, 4'h0, 1'b0, 1'b0, '0)) ==
-          128'h85310500102033178505199A80743B54, "vector V4");
+          128'h8531050010205426CCF15AB4626738BF, "vector V4");
     check(build(v5, rsp(1'b1, 4'h0, 1'b0, 1'b0, 32'hCAFEF00D)) ==
-          128'hBFF4FF8000625B8CD2A14027F488F00F, "vector V5");
-    check(build(v6, {32'h0000ABCD, 32'h0}) == 128'hC2790901239C6E94D925730447BF00B3, "vector V6");
-    check(build(v7, {32'h10, 32'h11}) == 128'h49022100422B9C008C075E1B15DC2A93, "vector V7");
+          128'hBFF4FF800062C8C31355D4924D3259EF, "vector V5");
+    check(build(v6, {32'h0000ABCD, 32'h0}) == 128'hC2790901239C82A006032D9AF77C1E8B, "vector V6");
+    check(build(v7, {32'h10, 32'h11}) == 128'h49022100422B456686BE60D23C12E529, "vector V7");
     check(convert_header(flip_byte(build(v2, {32'h12345678, 32'h0}), 3, 8'h10)) ==
-          128'h853105101020929BC4E71FF860D6CA1E, "vector V8");
+          128'h85310510102038CAA47AEE521100D4E2, "vector V8");
   endtask
 
   // ===========================================================================

@@ -22,7 +22,7 @@ module mpsn_node_gl_tb;
 
   typedef logic [8*PktBytes-1:0] pkt_bytes_t;
 
-  localparam pkt_bytes_t IdlePkt = 128'h000000000055110CFCC7710F1CA8A43F;
+  localparam pkt_bytes_t IdlePkt = 128'h0000000000555444D71314C971200068;
 
   // ===========================================================================
   // Clocks, reset and the netlist
@@ -208,12 +208,12 @@ module mpsn_node_gl_tb;
     h2 = make_hdr(KindRequest, 6'd5, 4'd3, 2'd0, PktWrite, 1'b0, 7'd5, 16'h0010);
     h7 = make_hdr(KindRequest, 6'd9, 4'd0, 2'd0, PktCas, 1'b0, 7'd33, 16'h0042);
     check(make_pkt('0, '0) == IdlePkt, "vector V1");
-    check(make_pkt(h2, {32'h12345678, 32'h0}) == 128'h45310500107F929BC4E71FF860D6EB3B,
+    check(make_pkt(h2, {32'h12345678, 32'h0}) == 128'h45310500107F38CAA47AEE521100F5C7,
           "vector V2");
-    check(make_pkt(as_response(h2), '0) == 128'h853105001020B3178505199A8074C6D5, "vector V3");
+    check(make_pkt(as_response(h2), '0) == 128'h853105001020D426CCF15AB46267C53E, "vector V3");
     check(make_pkt(as_response(h2), rsp_plain(NodeOk, 1'b0, '0)
-          ) == 128'h85310500102033178505199A80743B54, "vector V4");
-    check(make_pkt(h7, {32'h10, 32'h11}) == 128'h49022100422B9C008C075E1B15DC2A93, "vector V7");
+          ) == 128'h8531050010205426CCF15AB4626738BF, "vector V4");
+    check(make_pkt(h7, {32'h10, 32'h11}) == 128'h49022100422B456686BE60D23C12E529, "vector V7");
   endtask
 
   // ===========================================================================

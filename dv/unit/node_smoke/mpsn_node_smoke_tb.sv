@@ -217,7 +217,7 @@ module mpsn_node_smoke_tb;
   int         rx_start_cycle;
   bit         running;
 
-  localparam pkt_bytes_t IdlePkt = 128'h000000000055110CFCC7710F1CA8A43F;
+  localparam pkt_bytes_t IdlePkt = 128'h0000000000555444D71314C971200068;
 
   initial begin
     ring_in     = '0;
@@ -440,17 +440,17 @@ module mpsn_node_smoke_tb;
     h5 = make_hdr(KindResponse, 6'd63, 4'd15, 2'd1, PktRead, 1'b1, 7'd127, 16'h8000);
     h6 = make_hdr(KindBroadcast, 6'd2, 4'd7, 2'd2, PktWrite, 1'b0, 7'd9, 16'h0123);
     h7 = make_hdr(KindRequest, 6'd9, 4'd0, 2'd0, PktCas, 1'b0, 7'd33, 16'h0042);
-    check(make_pkt('0, '0) == 128'h000000000055110CFCC7710F1CA8A43F, "vector V1");
-    check(make_pkt(h2, {32'h12345678, 32'h0}) == 128'h45310500107F929BC4E71FF860D6EB3B,
+    check(make_pkt('0, '0) == 128'h0000000000555444D71314C971200068, "vector V1");
+    check(make_pkt(h2, {32'h12345678, 32'h0}) == 128'h45310500107F38CAA47AEE521100F5C7,
           "vector V2");
-    check(make_pkt(as_response(h2), '0) == 128'h853105001020B3178505199A8074C6D5, "vector V3");
+    check(make_pkt(as_response(h2), '0) == 128'h853105001020D426CCF15AB46267C53E, "vector V3");
     check(make_pkt(as_response(h2), rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, '0)
-          ) == 128'h85310500102033178505199A80743B54, "vector V4");
+          ) == 128'h8531050010205426CCF15AB4626738BF, "vector V4");
     check(make_pkt(h5, rsp_plain(1'b1, NodeOk, 1'b0, 1'b0, 32'hCAFEF00D)
-          ) == 128'hBFF4FF8000625B8CD2A14027F488F00F, "vector V5");
-    check(make_pkt(h6, {32'h0000ABCD, 32'h0}) == 128'hC2790901239C6E94D925730447BF00B3,
+          ) == 128'hBFF4FF800062C8C31355D4924D3259EF, "vector V5");
+    check(make_pkt(h6, {32'h0000ABCD, 32'h0}) == 128'hC2790901239C82A006032D9AF77C1E8B,
           "vector V6");
-    check(make_pkt(h7, {32'h10, 32'h11}) == 128'h49022100422B9C008C075E1B15DC2A93, "vector V7");
+    check(make_pkt(h7, {32'h10, 32'h11}) == 128'h49022100422B456686BE60D23C12E529, "vector V7");
     check(IdlePkt == make_pkt('0, '0), "idle packet");
 
     // V2 with header byte 3 corrupted before node 5, converted and marked
@@ -459,7 +459,7 @@ module mpsn_node_smoke_tb;
     marked = bent ^ {KindFlipMask, 32'h0, HecKindFix, 80'h0};
     marked[15:0] = crc16_payload(crc16_hdr(marked[8*PktBytes-1-:8*HdrBytes]),
                                  marked[8*PayloadBytes+15:16]) ^ CrcFailMark;
-    check(marked == 128'h853105101020929BC4E71FF860D6CA1E, "vector V8");
+    check(marked == 128'h85310510102038CAA47AEE521100D4E2, "vector V8");
   endtask
 
   // ===========================================================================

@@ -116,8 +116,8 @@ module mpsn_txrx_tb;
   function automatic logic [63:0] ref_key(logic [15:0] seed);
     logic [63:0] key;
     for (int i = 63; i >= 0; i--) begin
-      key[i] = seed[15];
-      seed   = {seed[14:0], seed[15] ^ seed[13] ^ seed[12] ^ seed[10]};
+      key[i] = seed[13];
+      seed   = {seed[14:0], 1'b0} ^ ((seed[15] ^ seed[13]) ? 16'h1021 : 16'h0000);
     end
     return key;
   endfunction
@@ -149,16 +149,16 @@ module mpsn_txrx_tb;
 
   // Worked vectors of the packet format in wire order. V1 and V2 are rebuilt
   // whole, V3 to V7 must check good, and V8, which is marked, must fail.
-  localparam pkt_bits_t VectorIdle = 128'h00000000_0055110C_FCC7710F_1CA8A43F;
-  localparam pkt_bits_t VectorWrite = 128'h45310500_107F929B_C4E71FF8_60D6EB3B;
+  localparam pkt_bits_t VectorIdle = 128'h00000000_00555444_D71314C9_71200068;
+  localparam pkt_bits_t VectorWrite = 128'h45310500_107F38CA_A47AEE52_1100F5C7;
   localparam pkt_bits_t VectorGood[5] = '{
-      128'h85310500_1020B317_8505199A_8074C6D5,
-      128'h85310500_10203317_8505199A_80743B54,
-      128'hBFF4FF80_00625B8C_D2A14027_F488F00F,
-      128'hC2790901_239C6E94_D9257304_47BF00B3,
-      128'h49022100_422B9C00_8C075E1B_15DC2A93
+      128'h85310500_1020D426_CCF15AB4_6267C53E,
+      128'h85310500_10205426_CCF15AB4_626738BF,
+      128'hBFF4FF80_0062C8C3_1355D492_4D3259EF,
+      128'hC2790901_239C82A0_06032D9A_F77C1E8B,
+      128'h49022100_422B4566_86BE60D2_3C12E529
   };
-  localparam pkt_bits_t VectorMarked = 128'h85310510_1020929B_C4E71FF8_60D6CA1E;
+  localparam pkt_bits_t VectorMarked = 128'h85310510_102038CA_A47AEE52_1100D4E2;
 
   task automatic check_model();
     hdr_t        h;
