@@ -1,14 +1,16 @@
 #!/usr/bin/env python3
 # =============================================================================
-# pkt_check.py : independent packet vectors and failure-mark check
+# pkt_check.py : independent packet vectors, failure mark and cut packets
 # =============================================================================
-"""Recompute the worked packet vectors and the CRC-16 failure mark.
+"""Recompute the worked packet vectors, the failure mark and cut packets.
 
 The arithmetic here is written from the packet format of the interface
 specification, bit by bit over polynomials, and shares no code with the
 design package. The script checks that the vectors typed into the
-specification and the package testbench equal the computed ones, and that no
-single byte error of a packet can cancel the failure mark.
+specification and the package testbench equal the computed ones, that no
+single byte error of a packet can cancel the failure mark, and that a packet
+cut by a core reset passes its checks with other bytes for no more than one
+packet in 65,536 of any class, at any cut.
 """
 
 import pathlib
@@ -22,6 +24,7 @@ HEC_POLY = 0b1_0000_0111          # x^8+x^2+x+1
 CRC_POLY = 0b1_0001_0000_0010_0001  # x^16+x^12+x^5+1
 HEC_COSET = 0x55
 KEY_TAP = 13
+PKT_BYTES = 16
 
 
 def poly_mod(value, nbits, poly, degree):
@@ -139,6 +142,143 @@ def check_mark(failures):
         failures.append("failure mark is zero")
 
 
+# A core reset cuts a packet after any byte. The transmitter then sends zero
+# bytes and, after the release, the idle packets of the flush. Every check is
+# affine in the free bits of a packet class, so the number of cut packets
+# that pass is counted exactly by elimination over GF(2).
+HEADER_FIELDS = [("node", 6), ("tag", 4), ("host", 2), ("retry", 1), ("seq", 7)]
+
+
+def request_class(kind, op, addr_bits, data_fields, plain):
+    fields = HEADER_FIELDS + [("addr", addr_bits)] + data_fields
+
+    def make(f):
+        hdr = header(kind, f["node"], f["tag"], f["host"], op, f["retry"], f["seq"], f["addr"])
+        return build(hdr, plain(f))
+    return fields, make
+
+
+def response_class():
+    fields = HEADER_FIELDS + [("addr", 16), ("op", 2), ("final", 1), ("code", 4),
+                              ("effect", 1), ("replay", 1), ("data", 32)]
+
+    def make(f):
+        hdr = header(2, f["node"], f["tag"], f["host"], f["op"], f["retry"], f["seq"], f["addr"])
+        return build(hdr, response(f["final"], f["code"], f["effect"], f["replay"], f["data"]))
+    return fields, make
+
+
+def cut_classes():
+    def no_data(f):
+        return words(0, 0)
+    return [
+        ("idle", ([], lambda f: build([0] * 5, [0] * 8))),
+        ("read", request_class(1, 0, 16, [], no_data)),
+        ("sync op", request_class(1, 3, 7, [], no_data)),
+        ("write below 0x1_0000", request_class(1, 1, 16, [("data", 16)],
+                                               lambda f: words(f["data"], 0))),
+        ("compare-and-write", request_class(1, 2, 16, [("expected", 32), ("new", 32)],
+                                            lambda f: words(f["expected"], f["new"]))),
+        ("broadcast", request_class(3, 1, 16, [("data", 32)], lambda f: words(f["data"], 0))),
+        ("response", response_class()),
+    ]
+
+
+def unpack(fields, bits):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = bits & ((1 << width) - 1)
+        bits >>= width
+    return values
+
+
+def syndrome(pkt):
+    """HEC and CRC-16 check of a packet, zero when both are good."""
+    hec_bad = pkt[5] ^ hec(pkt[0:5])
+    crc_bad = (pkt[14] << 8 | pkt[15]) ^ crc16(pkt[0:5] + pkt[6:14])
+    return hec_bad << 16 | crc_bad
+
+
+def reduce(vector, basis):
+    while vector:
+        lead = vector.bit_length() - 1
+        if lead not in basis:
+            return vector
+        vector ^= basis[lead]
+    return 0
+
+
+def solutions(offset, columns):
+    """Number of x with offset + (sum of x_i columns_i) = 0 over GF(2)."""
+    basis = {}
+    for column in columns:
+        rest = reduce(column, basis)
+        if rest:
+            basis[rest.bit_length() - 1] = rest
+    if reduce(offset, basis):
+        return 0
+    return 1 << (len(columns) - len(basis))
+
+
+def reset_tails(sent):
+    length = PKT_BYTES - sent
+    flush = build([0] * 5, [0] * 8) * 2
+    tails = [[0] * length]
+    for zeros in range(1, length):
+        tail = ([0] * zeros + flush)[:length]
+        if tail not in tails:
+            tails.append(tail)
+    return tails
+
+
+def cut_view(pkt, sent, tail):
+    """Check of a packet cut after sent bytes, and what the tail changed."""
+    changed = int.from_bytes(bytes(pkt[sent:]), "big") ^ int.from_bytes(bytes(tail), "big")
+    return syndrome(pkt[:sent] + tail), changed
+
+
+def check_cuts(failures):
+    """A cut packet passes with other bytes no more often than 1 in 65,536."""
+    rng = random.Random(11)
+    for name, (fields, make) in cut_classes():
+        width = sum(w for _, w in fields)
+        base = make(unpack(fields, 0))
+        units = [make(unpack(fields, 1 << i)) for i in range(width)]
+        probes = [make(unpack(fields, bits)) + [bits]
+                  for bits in (rng.getrandbits(width) for _ in range(3 if width else 0))]
+        rates = []
+        for sent in range(1, PKT_BYTES):
+            worst = 0
+            for tail in reset_tails(sent):
+                check0, changed0 = cut_view(base, sent, tail)
+                views = [cut_view(unit, sent, tail) for unit in units]
+                checks = [check ^ check0 for check, _ in views]
+                changes = [changed ^ changed0 for _, changed in views]
+
+                # Both forms are affine in the free bits
+                for probe in probes:
+                    check, changed = cut_view(probe[:PKT_BYTES], sent, tail)
+                    for i in range(width):
+                        if probe[PKT_BYTES] >> i & 1:
+                            check ^= checks[i]
+                            changed ^= changes[i]
+                    if (check, changed) != (check0, changed0):
+                        failures.append(f"{name} checks are not affine after byte {sent - 1}")
+
+                passing = solutions(check0, checks)
+                unchanged = solutions(changed0, changes)
+                if unchanged > passing:
+                    failures.append(f"{name} after byte {sent - 1}: an uncut packet fails")
+                other = passing - unchanged
+                if other << 16 > 1 << width:
+                    failures.append(f"{name} cut after byte {sent - 1}, tail "
+                                    + "".join(f"{b:02X}" for b in tail)
+                                    + f": {other} of 2^{width} pass with other bytes")
+                worst = max(worst, other)
+            rates.append(f"{worst.bit_length() - 1 - width}" if worst else "-")
+        print(f"NOTE    cut {name:20s} log2 pass rate after byte 0 to 14: " + " ".join(rates))
+
+
 def check_copies(table, failures):
     tb_text = (ROOT / "dv" / "tests" / "mpsn_pkt_vectors_tb.sv").read_text().upper()
     doc_text = (ROOT / "doc" / "interface.rst").read_text().upper()
@@ -156,6 +296,7 @@ def main():
     for name, pkt in table:
         print(f"NOTE    {name}  " + " ".join(f"{b:02X}" for b in pkt))
     check_mark(failures)
+    check_cuts(failures)
     check_copies(table, failures)
     for failure in failures:
         print(f"ERROR   {failure}")
