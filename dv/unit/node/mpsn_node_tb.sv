@@ -933,8 +933,8 @@ module mpsn_node_tb;
       return;
     end
     if (m_order.size() == 0) begin
-      check(1'b0, $sformatf("instrument access %s %04h with nothing queued",
-                            write ? "write" : "read", addr));
+      check(1'b0, $sformatf("instrument access %s %04h data %08h with nothing queued",
+                            write ? "write" : "read", addr, wdata));
       return;
     end
     head = m_order[0];
@@ -1112,6 +1112,7 @@ module mpsn_node_tb;
     bit           insert_ok;
     int           host;
     bit           any;
+    bit           keyless;
   } item_t;
 
   item_t      items[$];
@@ -1123,6 +1124,7 @@ module mpsn_node_tb;
   int         cur_lock;
   int         cur_kept;
   pkt_bytes_t cur_raw;
+  pkt_bytes_t keyless_pkts[$];
   int         input_from;
   int         ring_release;
 
@@ -1404,6 +1406,19 @@ module mpsn_node_tb;
     end
   endtask
 
+  // A packet listed in keyless_pkts is scored on its header and check bytes
+  // alone, which do not depend on the payload key, and the model takes no
+  // decision on it
+  function automatic bit take_keyless(pkt_bytes_t p);
+    foreach (keyless_pkts[i]) begin
+      if (keyless_pkts[i] == p) begin
+        keyless_pkts.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic finalize_item();
     item_t it;
     hdr_t  header;
@@ -1423,7 +1438,12 @@ module mpsn_node_tb;
       it.converted = 1'b1;
       it.rewrite   = it.hec_ok && (cur_kept > 5);
       it.verified  = it.rewrite && (cur_kept > 14) && crc_good(cur_raw);
-      if (it.rewrite) begin
+      it.keyless   = take_keyless(cur_raw);
+      if (it.rewrite && it.keyless) begin
+        if (!crc_good(cur_raw)) begin
+          m_crc_errors++;
+        end
+      end else if (it.rewrite) begin
         decide(it);
 
         // Known at byte 15, after a read of CRC_ERRORS has sent its data
@@ -1716,6 +1736,10 @@ module mpsn_node_tb;
         matched = (p == it.raw);
       end else if (!it.rewrite) begin
         matched = (p == convert_header(it.raw));
+      end else if (it.keyless) begin
+        matched = (p[127:80] == convert_header(it.raw) >> 80) &&
+            (p[15:0] == (crc_over(seed_of(p[127:88]), p[79:16]) ^
+                         (it.verified ? 16'h0000 : FailMark)));
       end else if (it.any) begin
         matched = conv_matches(p, it.raw, it.verified, '0, '0);
       end else begin
@@ -2241,6 +2265,7 @@ module mpsn_node_tb;
       "lock_move":        test_lock_move();
       "fresh_check":      test_fresh_check();
       "counters":         test_counters();
+      "reset_cut":        test_reset_cut();
       default:   check(1'b0, {"unknown test ", test_name});
     endcase
 

@@ -2004,3 +2004,63 @@ task automatic test_counters();
   expect_counter("INSERT_DROPS after a ring-side reset", 16'h8007, 0);
   finish_checks(1'b1);
 endtask
+
+// A write to register 0022 cut by a transmitter reset after byte k, with
+// zero bytes up to byte 15, for k from 0 to 14 (k = 7 leaves bytes 8 to 15
+// zero). The cut packets are built by the package functions, as the
+// transmitter builds them, and none may reach the instrument with data it was
+// not given. A whole write comes last, so no answer of the node that depends
+// on the key precedes the cuts.
+task automatic test_reset_cut();
+  hdr_t        h;
+  obs_t        o;
+  plain_t      plain;
+  plain_t      seen;
+  plain_t      wire_payload;
+  logic [15:0] seed;
+  pkt_bytes_t  full;
+  pkt_bytes_t  keep;
+  pkt_bytes_t  cut;
+  bit          found;
+  int          mark;
+  int          accesses;
+  int          logged;
+  plain = {32'h0000_1234, 32'h0};
+
+  for (int last = 0; last < PktBytes - 1; last++) begin
+    h = req_hdr(0, PktWrite, 16'h0022, 1'b0, next_seq[0]);
+    next_seq[0]++;
+    seed         = crc16_hdr(h);
+    wire_payload = plain ^ scramble_key(seed);
+    full         = {h, hec_of(h), wire_payload, crc16_payload(seed, wire_payload)};
+    keep         = '1;
+    keep         = keep << (8 * (PktBytes - 1 - last));
+    cut          = full & keep;
+    accesses     = inst_accesses;
+    logged       = write_log.size();
+    mark         = observed.size();
+    keyless_pkts.push_back(cut);
+    send(cut);
+    wait_output(hdr_of(cut), mark, o, found);
+    check(found, $sformatf("write cut after byte %0d not converted", last));
+    wait_cycles(200);
+
+    for (int i = logged; i < write_log.size(); i++) begin
+      check((write_log[i].addr == 'h22) && (write_log[i].data == plain[63:32]), $sformatf(
+            "write cut after byte %0d applied to %04h with %08h", last, write_log[i].addr,
+            write_log[i].data));
+    end
+    check(inst_accesses - accesses == write_log.size() - logged, $sformatf(
+          "write cut after byte %0d read the instrument", last));
+    if (found && (cut != full)) begin
+      check(!passes_checks(o.raw, seen), $sformatf(
+            "write cut after byte %0d answered %032h, which passes its checks", last, o.raw));
+    end
+    $display("NOTE    write cut after byte %0d: %032h answered %032h", last, cut, o.raw);
+  end
+
+  access("whole write 0022", 0, PktWrite, 16'h0022, 32'h0000_5678, '0, NodeOk, '0, 1'b1, h);
+  wait_cycles(100);
+  check(writes_of('h22, 32'h0000_5678) == 1, "whole write 0022 not applied once");
+  finish_checks(1'b1);
+endtask
