@@ -268,6 +268,36 @@ V8  V2 with byte 3 XOR 10 before node 5, converted     85 31 05 10 10 20 38 CA A
 
 In a stream of idle packets only byte phase 0 holds a good header.
 
+Cut Packets
+-----------
+
+A core reset can cut a packet after any byte. The ring then carries zero
+bytes until the release and the idle packets of the flush after it, and a
+node that has converted byte 0 follows the packet to byte 15 over those
+bytes. A cut packet that checks good at the node is applied with the tail as
+the rest of its payload. For every tail of this form and every packet class
+(idle, read, sync op, write, compare-and-write, broadcast and response), the
+cut packets that check good with bytes other than their own are limited as
+listed below.
+
+==============  ===========================================================
+Cut after byte  Cut packet checks good
+==============  ===========================================================
+0 or 1          never
+2, 3 or 4       for at most one value in 2^23 of the header bytes sent
+5 to 12         for at most one CRC-16 seed in 65,536, given the plain
+                bytes sent and the tail, so for one register address in
+                65,536 when the other fields are fixed
+13 or 14        never, because the CRC-16 detects every burst of 16 bits
+                or less
+==============  ===========================================================
+
+These are the rates at which any corrupted packet passes the HEC and the
+CRC-16, and a format with no more check bits cannot remove them. No class of
+packets checks good as a whole at any cut, because the key register keeps
+the CRC-16 from returning to zero over zero plain bytes. The script
+``dv/tests/pkt_check.py`` counts these shares exactly for every cut and tail.
+
 Delineation
 ===========
 
@@ -760,6 +790,9 @@ node ring side (``rst_ni``)  delineator to HUNT, queue, records and caches clear
 node instrument side         acts as an abort, the access in flight ends with ``INST_RESET``,
 (``inst_rst_ni``)            requests meanwhile are answered ``INST_RESET``
 ===========================  =====================================================================
+
+A packet that a core reset cuts on the ring checks good at a node only as
+given in "Packet Format", Cut Packets.
 
 Registers
 =========

@@ -42,7 +42,7 @@ Testbench               Tests                        Coverage
                                                      of the three reduced builds
 ``dv/unit/node``        ``node_*``                   the node against its own transaction model, every decision rule, records,
                                                      insertion and drain, broadcast, delineation, bridge timeout, resets,
-                                                     counters at saturation
+                                                     counters at saturation, writes cut by a transmitter reset
 ``dv/unit/ring``        ``ring_*``                   the ring controller with behavioural nodes, every operation, errors,
                                                      late and unserved answers, fail-fast, reset, throughput on 64 nodes
 ``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets
@@ -54,7 +54,8 @@ Testbench               Tests                        Coverage
 ``dv/unit/common``      ``fifo_*`` and more          FIFO, handshake crossing and RAM wrappers
 ``dv/unit/errlog``      ``errlog_*``                 fault staging queues, log and its registers, with ring stand-ins
 ``dv/unit/node_smoke``  ``node_smoke_*``             directed smoke test of one node through both clocks
-``dv/tests``            ``pkt_vectors``              packet functions (HEC, CRC-16, scrambling) against the worked vectors
+``dv/tests``            ``pkt_vectors``              packet functions (HEC, CRC-16, scrambling) against the worked vectors, and
+                                                     in ``pkt_check.py`` the failure mark and packets cut by a core reset
 ``dv/mutants/tests``    ``node_insert_drops_*``      insertion drops of a node, and FINAL responses passing a busy node,
                         ``node_pass_final_*``        tests that the mutant runner adds to its list
 ``dv/formal/sim``       ``*_props_*``                the formal properties restated as concurrent assertions
@@ -830,3 +831,14 @@ verification documents, section Known Issues.
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet
        carries the failure mark and fails its check either way.
+   * - Packets cut by a core reset
+     - A packet cut by a core reset after byte 2 to 12 can still check good
+       at its node and be applied with the bytes of its tail as data. After
+       byte 5 to 12 this holds for one CRC-16 seed in 65,536, which is one
+       register address in 65,536 for given other fields, and after byte 2
+       to 4 for one value in 2^23 of the header bytes sent (Marengo-PSN
+       Interface Specification, section Cut Packets). These are the rates at
+       which any corrupted packet passes the checks, and the format cannot
+       remove them. No class of packets passes as a whole, as
+       ``pkt_check.py`` counts for every cut and ``node_reset_cut`` shows for
+       a write to the node.
