@@ -131,6 +131,11 @@ Tests                                     Check
 ``wlock_unlock_on_fault``                 FAULT ADC, FAULT RAIL at an update end and FAULT RAIL at the next
                                           update start, each from LOCKED with UNLOCKED and one lock loss;
                                           HOLD, ``hold_i``, MANUAL and DISABLE from LOCKED with neither
+``wlock_lock_lost_at_entry``              two-sample updates with ``LOCK_COUNT`` 3 and a window of 600
+                                          codes, and A raised from 32 to 400 while the lock run is 2, so the
+                                          update end that enters LOCKED finds the window empty at its update
+                                          start. FAULT RAIL with LOCKED, UNLOCKED and FAULT set, one lock
+                                          loss, and ``locked_o`` never high
 ``wlock_dac_ready_latency``               a code offered in the cycle after ``pready_o`` of its command from
                                           an idle port, and five codes behind a stall (one on the port, one
                                           in the second register, three in the table) transferred in five
@@ -304,13 +309,6 @@ reason.
        a channel is served only with no operation of its own in the engine
        or the event FIFO, so a grant always finds it QUEUED. The scheduler's
        property test reaches it (``cover_waivers.txt``).
-   * - Lock entered and lost in one operation
-     - An update end that enters LOCKED and whose next update start finds
-       the window empty leaves LOCKED in the operation that entered it.
-       The model counts this as a loss of lock (UNLOCKED and one lock
-       loss), reading the Loss of Lock section of the specification as
-       covering every exit from LOCKED. No test reaches this case, so the
-       RTL's answer to it has not been compared.
    * - Synthesis margin
      - ``make synth-mpsn_wlock`` meets the clock by +57.6 ps in three equal
        runs, on a servo path from the registered Ki operand into the

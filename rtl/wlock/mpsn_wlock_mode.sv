@@ -502,9 +502,12 @@ module mpsn_wlock_mode
       state.mode   = ModeHold;
     end
 
-    // Loss of lock, on every exit from LOCKED made by a sample event
-    if (kind_i inside {OpSample, OpMissing} && now.mode == ModeLocked &&
-        state.mode != ModeLocked) begin
+    // Loss of lock, on every exit from LOCKED made by a sample event. An
+    // update end that enters LOCKED leaves it again only by a fault at its
+    // update start.
+    if (kind_i inside {OpSample, OpMissing} &&
+        ((now.mode == ModeLocked && state.mode != ModeLocked) ||
+         (events[EvLocked] && fault_go))) begin
       events[EvUnlocked] = 1'b1;
       state.lock_losses  = total_step(now.lock_losses);
     end

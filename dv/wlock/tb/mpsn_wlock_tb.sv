@@ -285,6 +285,7 @@ module mpsn_wlock_tb #(
       "false_lock_jump":     test_false_lock_jump();
       "unlock_on_fault":     test_unlock_on_fault();
       "dac_ready_latency":   test_dac_ready_latency();
+      "lock_lost_at_entry":  test_lock_lost_at_entry();
       default:           fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -753,3 +753,74 @@ task automatic test_dac_ready_latency();
     send_command(c, CmdRelease);
   end
 endtask
+
+// =============================================================================
+// lock_lost_at_entry: an update end that enters LOCKED and whose update start
+// finds the window empty
+// =============================================================================
+
+localparam int EntryChannel    = 2;
+localparam int EntryHalfWidth  = 300;
+localparam int EntryAmplitude  = 400;
+localparam int EntryLockCount  = 3;
+
+task automatic test_lock_lost_at_entry();
+  int               c;
+  int               losses;
+  int               reacqs;
+  int               lock_run;
+  longint           start;
+  longint           written;
+  longint           rises;
+  logic [DataW-1:0] dither;
+  logic [DataW-1:0] data;
+
+  if (NumChannels < 5) begin
+    fail("the lock_lost_at_entry test needs five channels");
+    return;
+  end
+  c = EntryChannel;
+  plan_only(c, c, 24000.0, 0.0);
+  start_run();
+
+  // Two-sample updates, LOCKED at the third update end in LOCKING
+  dither = {mirror_profile[0][RegDither][31:28], 12'h000, mirror_profile[0][RegDither][15:0]};
+  set_profile_reg(0, RegDither, dither);
+  set_profile_reg(0, RegLock, {8'h00, 8'(EntryLockCount), mirror_profile[0][RegLock][15:0]});
+  acquire(c, c, 128, 1'b0);
+  write_reg(window_addr(c, WinWindow),
+            {16'(clamp_code(plan[c]) + EntryHalfWidth), 16'(clamp_code(plan[c]) - EntryHalfWidth)});
+  clear_events(c);
+  read_counts(c, losses, reacqs);
+  rises = locked_rise_cycle[c];
+
+  // A that empties the window, written while the lock run is one short
+  start = cycle;
+  forever begin
+    read_reg(window_addr(c, WinPhase), data);
+    lock_run = int'(data[23:16]);
+    if (lock_run == EntryLockCount - 1) begin
+      break;
+    end
+    if (locked_o[c] === 1'b1 || cycle - start > 400 * frame_cycles()) begin
+      fail($sformatf("lock lost at entry: lock run %0d of channel %0d never stood at %0d in LOCKING",
+                     lock_run, c, EntryLockCount - 1));
+      return;
+    end
+    poll_gap();
+  end
+  written = cycle;
+  set_profile_reg(0, RegDither, {dither[31:16], 16'(EntryAmplitude)});
+
+  // LOCKED and FAULT RAIL in the operation of the next update end
+  wait_mode(c, ModeFault, 8 * frame_cycles(), "lock lost at entry");
+  if (locked_rise_cycle[c] != rises) begin
+    fail($sformatf("lock lost at entry: locked_o rose in cycle %0d, so A was written after the update end",
+                   locked_rise_cycle[c]));
+  end
+  expect_fault(c, FaultRail, CauseNone, "lock lost at entry");
+  expect_events(c, 4'b1011, "lock lost at entry");
+  expect_counts(c, losses + 1, reacqs, "lock lost at entry");
+  summary($sformatf("lock_lost_at_entry: A %0d written %0d cycles before FAULT RAIL, lock run %0d of %0d",
+                    EntryAmplitude, cycle - written, lock_run, EntryLockCount));
+endtask
