@@ -294,8 +294,10 @@ slot 0 in the second cycle after the access phase of the write that sets
 ``RUN``, and stops when ``RUN`` is cleared. Requests and operations already
 started still end as below.
 
-At the start of its slot a channel is served as its mode asks. The class of
-each mode is given below.
+At the start of its slot a channel is served as its mode asks. Whether a
+channel is to be served is decided in the first cycle of its slot, and a
+channel that comes to need service later in the slot waits for its next
+slot. The class of each mode is given below.
 
 =================================  ================================
 Mode                               Served at its slot by
@@ -732,7 +734,9 @@ and ``penable_i`` are first both high.
 #. A write that sets ``RUN`` with its access phase in cycle p starts slot 0
    in cycle p+2. Slot k of a frame then starts ``SLOT_CYCLES`` x k cycles
    after slot 0, and the next frame follows at once. A write that clears
-   ``RUN`` in cycle p lets no slot start after cycle p.
+   ``RUN`` in cycle p lets no slot start after cycle p. It also ends the
+   slot in progress. Its channel is not tried after cycle p, and the slot
+   counts a skip only when cycle p is its last cycle.
 #. A request or tick is issued in the first cycle s of the slot in which
    the channel can be served, by the state of cycle s. A request is then
    offered from cycle s+1 until it is transferred. A tick is placed in the
