@@ -106,11 +106,13 @@ Access
 
 The slave takes 32-bit word accesses. Global registers, profiles and event
 registers answer without wait states, with ``pready_o`` high in the first
-cycle of the access phase. A channel window access holds ``pready_o`` low
-until its operation has left the engine, at most 24 cycles from the first
-cycle of the access phase when no more than one ADC response arrives in any
-``SLOT_CYCLES`` cycles. The first window access after a reset can take
-``NumChannels`` cycles more, while the engine initializes the contexts.
+cycle of the access phase. A read of a global register returns the value
+that the register holds in that cycle. A channel window access holds
+``pready_o`` low until its operation has left the engine, at most 24 cycles
+from the first cycle of the access phase when no more than one ADC response
+arrives in any ``SLOT_CYCLES`` cycles. The first window access after a
+reset can take ``NumChannels`` cycles more, while the engine initializes the
+contexts.
 
 An access ends with ``pslverr_o`` high, and has no effect, in each case
 below. A read that ends with an error returns zero. A refused access is
@@ -159,14 +161,16 @@ Offset  Name                 Type  Reset         Fields
 
 The seven counters at 0x040 to 0x058 are 32 bits, hold at 0xFFFF_FFFF, and
 are cleared by a write of any value. An event that is counted in the cycle
-of the clearing write is lost. Bits of ``IRQ_ENABLE`` and ``IRQ_PENDING``
-above ``NumChannels`` read as zero. The ``ADC_TIMEOUT`` value in use is the
-written value limited to the range 1 to F-1, where F is the frame length
-``NumChannels`` x ``SLOT_CYCLES``. ``STATUS.HOLD`` is the synchronized
-``hold_i`` that the scheduler uses, ``STATUS.DAC_WAITING`` is high while a
-code is offered on the DAC port and not taken, and ``STATUS.INIT_DONE`` rises
-when the contexts are initialized after a reset. A write of ``RUN`` = 1
-while ``RUN`` is 1 has no effect on the frame.
+of the clearing write is lost. A skip that is counted in the cycle of a
+write clearing its ``STATUS`` bit leaves the bit set. Bits of
+``IRQ_ENABLE`` and ``IRQ_PENDING`` above ``NumChannels`` read as zero. The
+``ADC_TIMEOUT`` value in use is the written value limited to the range 1 to
+F-1, where F is the frame length ``NumChannels`` x ``SLOT_CYCLES``.
+``STATUS.HOLD`` is the synchronized ``hold_i`` that the scheduler uses,
+``STATUS.DAC_WAITING`` is high while a code is offered on the DAC port and
+not taken, and ``STATUS.INIT_DONE`` rises when the contexts are initialized
+after a reset. A write of ``RUN`` = 1 while ``RUN`` is 1 has no effect on the
+frame.
 
 Servo Profiles
 --------------
@@ -773,6 +777,15 @@ and ``penable_i`` are first both high.
    transfer in cycle t is followed by the next code from cycle t+1 when a
    code is pending in cycle t or waits in the second register. After reset
    both registers are empty and the search starts at channel 0.
+#. An event of one of the seven counters, or a skip for its ``STATUS`` bit,
+   is counted in cycle x+1, and a read returns it from cycle x+2 on. Cycle
+   x is the last cycle of the slot for a skip, cycle t+1 for a dropped
+   response sampled in cycle t, and the cycle in which the request ends
+   (t+1 for a response sampled in cycle t, t+T for a timeout) for the other
+   counters. ``DISCARDED`` counts at most one request a cycle, in the order
+   in which the requests end, so a discarded request that ends together
+   with or behind others not yet counted is counted one cycle later for
+   each of them.
 
 The output latencies are listed below, counted from the write-back cycle w.
 
