@@ -46,11 +46,10 @@ write, each APB answer (``pready_o``, ``pslverr_o`` and ``prdata_o``),
 ``locked_o`` and ``irq_o`` with the model in every cycle. It follows resets
 in mid-traffic.
 
-Two kinds of read are compared with a tolerance, because the specification
-does not fix the cycle in which an event reaches them: the seven scheduler
-counters, which may hold any count between those certainly and possibly in
-at the access, and the ``STATUS`` skip bits, which are compared only when the
-access cycle and the cycle before agree. Every other read is exact.
+Reads of the global registers are compared exactly. The seven scheduler
+counters and the ``STATUS`` bits follow the cycles of the specification's
+Cycle Timing section, and a clearing write loses or keeps a count as its
+Global Registers section gives.
 
 The engine has a unit testbench of its own (``dv/unit/wlock_engine``). It
 drives events and window operations into ``mpsn_wlock_engine`` and predicts
@@ -136,6 +135,14 @@ Tests                                     Check
                                           update end that enters LOCKED finds the window empty at its update
                                           start. FAULT RAIL with LOCKED, UNLOCKED and FAULT set, one lock
                                           loss, and ``locked_o`` never high
+``wlock_count_timing``                    12,000 accesses back to back to the seven counters and ``STATUS``,
+                                          in bursts on one register that start the traffic counting for it
+                                          (flagged and lost answers, stalls of either port, commands that
+                                          discard a request) under random converter faults, with clearing
+                                          writes and ``hold_i`` changes between them. Every read must equal
+                                          the model's, and the test fails unless each register was read in
+                                          or just before the first cycle that shows a count, and a clearing
+                                          write came within a cycle of the one that counts
 ``wlock_dac_ready_latency``               a code offered in the cycle after ``pready_o`` of its command from
                                           an idle port, and five codes behind a stall (one on the port, one
                                           in the second register, three in the table) transferred in five
@@ -297,10 +304,11 @@ reason.
 
    * - Item
      - Reason
-   * - Counter and status reads
-     - The scoreboard accepts a range for the seven scheduler counters and
-       checks the ``STATUS`` skip bits only when steady, because the
-       specification does not fix the cycle an event reaches them.
+   * - Two discarded requests ending in one cycle
+     - ``DISCARDED`` then counts the second a cycle later, and later still
+       behind further discards. The model keeps this queue, but no test ends
+       two discarded requests in one cycle (the scoreboard's closing line
+       gives the cycles with a count waiting), so the rule is not compared.
    * - Full-range sweeps of all channels
      - Sweeps over the whole code range on all 32 channels need about 230
        million cycles and were not run.

@@ -732,67 +732,57 @@ package mpsn_wlock_model_pkg;
   endclass
 
   // ===========================================================================
-  // Counts whose register update cycle is not fixed
+  // Counter and skip-bit timing
   // ===========================================================================
 
-  // A count noted at cycle x may reach its register between x-1 and x+2,
-  // and a read may return the register of its access cycle or of the one
-  // before. A read therefore takes any value between the counts certainly
-  // in and those possibly in. A clearing write loses a count of its own
-  // cycle.
+  // An event noted at cycle x is taken by its register in cycle x+1, and a
+  // read returns it from cycle x+2 on. A clearing write in cycle p loses a
+  // count taken in cycle p, while a STATUS skip bit taken then stays set.
   class count_track;
 
-    localparam int EarlyCycles = 1;
-    localparam int LateCycles  = 2;
+    localparam int SettleCycles = 16;
 
-    longint cleared;
+    bit     flag;
     longint settled;
     longint recent[$];
-    longint near_clear[$];
 
-    function new();
+    function new(bit is_flag = 1'b0);
+      flag = is_flag;
       reset();
     endfunction
 
     function void reset();
-      cleared = -1000;
       settled = 0;
       recent.delete();
-      near_clear.delete();
     endfunction
 
     function void add(longint x);
-      if (x - EarlyCycles <= cleared) near_clear.push_back(x);
-      else recent.push_back(x);
-      while (recent.size() > 0 && recent[0] < x - 16) begin
+      recent.push_back(x);
+      while (recent.size() > 0 && recent[0] < x - SettleCycles) begin
         settled++;
         void'(recent.pop_front());
       end
     endfunction
 
-    function void clear(longint x);
+    function void clear(longint p);
       longint keep[$];
-      foreach (recent[i]) if (recent[i] + LateCycles > x) keep.push_back(recent[i]);
-      foreach (near_clear[i]) if (near_clear[i] + LateCycles > x) keep.push_back(near_clear[i]);
-      cleared    = x;
-      settled    = 0;
-      recent.delete();
-      near_clear = keep;
+      foreach (recent[i]) if (recent[i] >= (flag ? p - 1 : p)) keep.push_back(recent[i]);
+      settled = 0;
+      recent  = keep;
     endfunction
 
-    // Range a read with its access phase in cycle p may return
-    function void range(longint p, output longint lo, output longint hi);
-      lo = settled;
-      hi = settled;
-      foreach (recent[i]) begin
-        if (recent[i] + LateCycles + 1 <= p - 1) lo++;
-        if (recent[i] - EarlyCycles <= p - 1) hi++;
-      end
-      foreach (near_clear[i]) begin
-        if (near_clear[i] - EarlyCycles <= p - 1) hi++;
-      end
-      if (lo > 64'hFFFF_FFFF) lo = 64'hFFFF_FFFF;
-      if (hi > 64'hFFFF_FFFF) hi = 64'hFFFF_FFFF;
+    // Count returned by a read with its access phase in cycle p
+    function longint value(longint p);
+      longint total;
+      total = settled;
+      foreach (recent[i]) if (recent[i] + 2 <= p) total++;
+      return (total > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : total;
+    endfunction
+
+    // A count noted in cycles p+first to p+last
+    function bit near(longint p, int first, int last);
+      foreach (recent[i]) if (recent[i] >= p + first && recent[i] <= p + last) return 1'b1;
+      return 1'b0;
     endfunction
 
   endclass
@@ -834,9 +824,6 @@ package mpsn_wlock_model_pkg;
     bit          read;
     word_t       prdata;
     word_t       prdata_mask;
-    bit          ranged;
-    longint      range_lo;
-    longint      range_hi;
     string       what;
   } model_out_t;
 
@@ -875,9 +862,6 @@ package mpsn_wlock_model_pkg;
     bit     read;
     word_t  prdata;
     word_t  mask;
-    bit     ranged;
-    longint range_lo;
-    longint range_hi;
     string  what;
   } access_t;
 
@@ -928,6 +912,7 @@ package mpsn_wlock_model_pkg;
     bit              irq_q;
     count_track      counters     [NumCounters];
     count_track      skip_flags   [3];
+    int unsigned     discards_owed;
 
     // Engine
     wlock_chan_model ctx          [MaxChannels];
@@ -986,7 +971,6 @@ package mpsn_wlock_model_pkg;
 
     // APB
     access_t         acc;
-    logic [2:0]      status_prev;
     bit              dac_ready_now;
 
     // Statistics
@@ -1004,13 +988,20 @@ package mpsn_wlock_model_pkg;
     longint          n_errors_answered;
     longint          n_skips;
     longint          n_discarded;
+    longint          n_discards_behind;
+
+    // Reads of each counter, then of the STATUS skip bits, in the first
+    // cycle that shows a count or the cycle before, and clearing writes
+    // within a cycle of the one that takes a count
+    longint          n_edge_reads  [NumCounters + 1];
+    longint          n_edge_clears [NumCounters + 1];
 
     function new(int unsigned num_channels, int unsigned adc_width);
       this.num_channels = num_channels;
       this.adc_width    = adc_width;
       foreach (ctx[c]) ctx[c] = new();
       foreach (counters[i]) counters[i] = new();
-      foreach (skip_flags[i]) skip_flags[i] = new();
+      foreach (skip_flags[i]) skip_flags[i] = new(1'b1);
       cycle   = 0;
       hold_d1 = 1'b0;
       hold_d2 = 1'b0;
@@ -1035,6 +1026,7 @@ package mpsn_wlock_model_pkg;
       end
       foreach (counters[i]) counters[i].reset();
       foreach (skip_flags[i]) skip_flags[i].reset();
+      discards_owed = 0;
       for (int c = 0; c < MaxChannels; c++) begin
         ctx[c].reset();
         events[c]       = '0;
@@ -1074,7 +1066,6 @@ package mpsn_wlock_model_pkg;
       last_taken    = num_channels - 1;
       last_transfer = -10;
       clear_access();
-      status_prev   = '0;
       release_cycle = cycle + 1;
     endfunction
 
@@ -1088,9 +1079,6 @@ package mpsn_wlock_model_pkg;
       acc.read     = 1'b0;
       acc.prdata   = '0;
       acc.mask     = '0;
-      acc.ranged   = 1'b0;
-      acc.range_lo = 0;
-      acc.range_hi = 0;
       acc.what     = "";
     endfunction
 
@@ -1260,21 +1248,14 @@ package mpsn_wlock_model_pkg;
       endcase
     endfunction
 
-    // Read of a global, profile or event register in access cycle p = now.
-    // Counters come back as a range, and STATUS bits whose update cycle is
-    // not fixed are masked.
-    function void global_read(logic [12:0] addr, output word_t value, output word_t mask,
-                              output bit ranged, output longint lo, output longint hi);
+    // Read of a global, profile or event register in access cycle p = now
+    function void global_read(logic [12:0] addr, output word_t value, output word_t mask);
       logic [63:0] vector;
       logic [2:0]  status_now;
-      longint      skip_lo;
-      longint      skip_hi;
+      int unsigned index;
 
-      value  = '0;
-      mask   = '1;
-      ranged = 1'b0;
-      lo     = 0;
-      hi     = 0;
+      value = '0;
+      mask  = '1;
       if (addr >= EventBase) begin
         value = {28'd0, events[(addr - EventBase) >> 2]};
         return;
@@ -1290,16 +1271,14 @@ package mpsn_wlock_model_pkg;
         AddrSlotCycles:   value = slot_cycles;
         AddrAdcTimeout:   value = timeout_in_use();
         AddrStatus: begin
-          // The specification does not fix the cycle in which these bits
-          // follow the block, so a bit is checked where the access cycle and
-          // the one before agree
           status_now = status_state();
           for (int i = 0; i < 3; i++) begin
-            skip_flags[i].range(cycle, skip_lo, skip_hi);
-            value[i] = skip_lo > 0;
-            if ((skip_lo > 0) != (skip_hi > 0)) mask[i] = 1'b0;
+            value[i]   = skip_flags[i].value(cycle) > 0;
             value[8+i] = status_now[i];
-            mask[8+i]  = status_now[i] == status_prev[i];
+          end
+          if (skip_flags[0].near(cycle, -2, -1) || skip_flags[1].near(cycle, -2, -1) ||
+              skip_flags[2].near(cycle, -2, -1)) begin
+            n_edge_reads[NumCounters]++;
           end
         end
         AddrIrqEventMask: value = {28'd0, event_mask};
@@ -1317,9 +1296,9 @@ package mpsn_wlock_model_pkg;
         AddrLockedHi:     value = locked[63:32];
         default: begin
           if (addr >= AddrRspDropped && addr <= AddrDiscarded) begin
-            ranged = 1'b1;
-            counters[(addr - AddrRspDropped) >> 2].range(cycle, lo, hi);
-            value = word_t'(hi);
+            index = (addr - AddrRspDropped) >> 2;
+            value = word_t'(counters[index].value(cycle));
+            if (counters[index].near(cycle, -2, -1)) n_edge_reads[index]++;
           end
         end
       endcase
@@ -1327,6 +1306,7 @@ package mpsn_wlock_model_pkg;
 
     function void global_write(logic [12:0] addr, word_t data);
       int unsigned chan;
+      int unsigned index;
       if (addr >= EventBase) begin
         chan         = (addr - EventBase) >> 2;
         events[chan] = events[chan] & ~data[3:0];
@@ -1347,6 +1327,12 @@ package mpsn_wlock_model_pkg;
         AddrSlotCycles:   slot_cycles = (data[15:0] < MinSlotCycles) ? MinSlotCycles : data[15:0];
         AddrAdcTimeout:   timeout_raw = data[15:0];
         AddrStatus: begin
+          for (int i = 0; i < 3; i++) begin
+            if (data[i] && skip_flags[i].near(cycle, -2, 0)) begin
+              n_edge_clears[NumCounters]++;
+              break;
+            end
+          end
           for (int i = 0; i < 3; i++) if (data[i]) skip_flags[i].clear(cycle);
         end
         AddrIrqEventMask: event_mask = data[3:0];
@@ -1354,7 +1340,9 @@ package mpsn_wlock_model_pkg;
         AddrIrqEnableHi:  irq_enable[63:32] = data & (channel_mask() >> 32);
         default: begin
           if (addr >= AddrRspDropped && addr <= AddrDiscarded) begin
-            counters[(addr - AddrRspDropped) >> 2].clear(cycle);
+            index = (addr - AddrRspDropped) >> 2;
+            if (counters[index].near(cycle, -2, 0)) n_edge_clears[index]++;
+            counters[index].clear(cycle);
           end
         end
       endcase
@@ -1413,11 +1401,9 @@ package mpsn_wlock_model_pkg;
       bit          write_commit;
       logic [12:0] write_addr;
       word_t       write_data;
-      logic [2:0]  status_now;
 
       n_cycles++;
       dac_ready_now = in.dac_ready;
-      status_now    = status_state();
 
       // Outputs of this cycle
       out.adc_req_valid = port_valid;
@@ -1435,9 +1421,6 @@ package mpsn_wlock_model_pkg;
       out.read          = 1'b0;
       out.prdata        = '0;
       out.prdata_mask   = '0;
-      out.ranged        = 1'b0;
-      out.range_lo      = 0;
-      out.range_hi      = 0;
       out.what          = "";
       irq_next          = |(pending_vector() & irq_enable);
       write_commit      = 1'b0;
@@ -1489,7 +1472,7 @@ package mpsn_wlock_model_pkg;
             write_data   = in.pwdata;
             n_global_writes++;
           end else begin
-            global_read(in.paddr, acc.prdata, acc.mask, acc.ranged, acc.range_lo, acc.range_hi);
+            global_read(in.paddr, acc.prdata, acc.mask);
             n_global_reads++;
           end
         end
@@ -1501,9 +1484,6 @@ package mpsn_wlock_model_pkg;
         out.read        = acc.read;
         out.prdata      = acc.prdata;
         out.prdata_mask = acc.mask;
-        out.ranged      = acc.ranged;
-        out.range_lo    = acc.range_lo;
-        out.range_hi    = acc.range_hi;
         out.what        = acc.what;
       end
       if (acc.active && (!out.access || in.pready)) acc.active = 1'b0;
@@ -1644,7 +1624,7 @@ package mpsn_wlock_model_pkg;
         rsp_due = 1'b0;
         chan    = rsp_chan;
         if (requests[chan].discarded) begin
-          count(CntDiscarded);
+          discards_owed++;
           n_discarded++;
         end else begin
           rsp_event.kind      = requests[chan].flagged ? OpMissing : OpSample;
@@ -1665,7 +1645,7 @@ package mpsn_wlock_model_pkg;
         if (requests[c].valid && requests[c].transferred && !requests[c].answered &&
             requests[c].deadline == cycle) begin
           if (requests[c].discarded) begin
-            count(CntDiscarded);
+            discards_owed++;
             n_discarded++;
           end else begin
             model_op_t missing;
@@ -1681,6 +1661,13 @@ package mpsn_wlock_model_pkg;
           end
           requests[c] = '{default: 0};
         end
+      end
+
+      // DISCARDED takes one count a cycle, in the order the requests ended
+      if (discards_owed > 1) n_discards_behind++;
+      if (discards_owed > 0) begin
+        count(CntDiscarded);
+        discards_owed--;
       end
 
       // Response sampled in this cycle
@@ -1796,7 +1783,6 @@ package mpsn_wlock_model_pkg;
       if (tick_valid) fifo.push_back(tick);
 
       irq_q       = irq_next;
-      status_prev = status_now;
       advance_hold(in.hold);
       cycle++;
     endfunction
@@ -1824,7 +1810,7 @@ package mpsn_wlock_model_pkg;
     //   exp_run()              CTRL.RUN
     //   exp_init_done()        contexts initialized
     //   exp_token_holder()     channel holding the sweep token, or -1
-    //   exp_count(addr)        counter at addr, counts not yet settled included
+    //   exp_count(addr)        counter at addr eight cycles on, from the counts so far
 
     function mode_e exp_mode(int unsigned chan);
       return ctx[chan].st.mode;
@@ -1864,12 +1850,9 @@ package mpsn_wlock_model_pkg;
     endfunction
 
     function word_t exp_global(logic [12:0] addr);
-      word_t  value;
-      word_t  mask;
-      bit     ranged;
-      longint lo;
-      longint hi;
-      global_read(addr, value, mask, ranged, lo, hi);
+      word_t value;
+      word_t mask;
+      global_read(addr, value, mask);
       return value;
     endfunction
 
@@ -1890,10 +1873,7 @@ package mpsn_wlock_model_pkg;
     endfunction
 
     function longint exp_count(logic [12:0] addr);
-      longint lo;
-      longint hi;
-      counters[(addr - AddrRspDropped) >> 2].range(cycle + 8, lo, hi);
-      return hi;
+      return counters[(addr - AddrRspDropped) >> 2].value(cycle + 8);
     endfunction
 
   endclass

@@ -155,7 +155,6 @@ module mpsn_wlock_sb #(
   // The cycle of pready_o is checked in every cycle of an access phase, and
   // reported once an access. Outside access phases pready_o is not defined.
   function automatic void check_apb(model_out_t exp);
-    longint value;
     if (!exp.access) return;
     if (pready_o !== exp.pready) begin
       if (pready_flagged != model.acc.start) begin
@@ -175,13 +174,7 @@ module mpsn_wlock_sb #(
     end
     if (exp.pslverr) n_errors++;
     if (!exp.read) return;
-    if (exp.ranged) begin
-      value = longint'(prdata_o);
-      if ($isunknown(prdata_o) || value < exp.range_lo || value > exp.range_hi) begin
-        mismatch($sformatf("read of %s", exp.what),
-                 $sformatf("%0d to %0d", exp.range_lo, exp.range_hi), $sformatf("%0d", prdata_o));
-      end
-    end else if (((prdata_o ^ exp.prdata) & exp.prdata_mask) !== '0) begin
+    if (((prdata_o ^ exp.prdata) & exp.prdata_mask) !== '0) begin
       mismatch($sformatf("read of %s", exp.what),
                $sformatf("%h (mask %h)", exp.prdata, exp.prdata_mask), $sformatf("%h", prdata_o));
     end
@@ -249,8 +242,8 @@ module mpsn_wlock_sb #(
     $display("INFO    wlock scoreboard: %0d cycles checked, %0d resets", model.n_cycles, n_resets);
     $display("INFO    wlock scoreboard: %0d DAC writes, %0d ADC requests, %0d responses",
              n_dac, n_requests, model.n_responses);
-    $display("INFO    wlock scoreboard: %0d engine operations, %0d ticks, %0d skipped slots, %0d discarded requests",
-             model.n_ops, model.n_ticks, model.n_skips, model.n_discarded);
+    $display("INFO    wlock scoreboard: %0d engine operations, %0d ticks, %0d skipped slots, %0d discarded requests, %0d cycles with a discard count waiting behind another",
+             model.n_ops, model.n_ticks, model.n_skips, model.n_discarded, model.n_discards_behind);
     $display("INFO    wlock scoreboard: %0d reads, %0d writes, %0d answered with an error",
              n_reads, n_writes, n_errors);
     $display("INFO    wlock scoreboard: window reads %0d, writes %0d, commands %0d",

@@ -286,6 +286,7 @@ module mpsn_wlock_tb #(
       "unlock_on_fault":     test_unlock_on_fault();
       "dac_ready_latency":   test_dac_ready_latency();
       "lock_lost_at_entry":  test_lock_lost_at_entry();
+      "count_timing":        test_count_timing();
       default:           fail($sformatf("unknown test %s", name));
     endcase
   endtask

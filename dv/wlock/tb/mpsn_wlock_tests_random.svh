@@ -366,3 +366,154 @@ task automatic test_reset_mid(int rounds);
   start_run();
   acquire(0, NumChannels - 1);
 endtask
+
+// =============================================================================
+// count_timing: counters and STATUS read and cleared next to their counts
+// =============================================================================
+
+localparam int TimingAccesses = 12000;
+localparam int TimingBurst    = 30;
+localparam int TimingTargets  = 8;
+
+// Targets in address order from RSP_DROPPED, then STATUS
+localparam int TimingFlagged   = 1;
+localparam int TimingTimeouts  = 2;
+localparam int TimingSkipDac   = 3;
+localparam int TimingSkipBusy  = 4;
+localparam int TimingSkipPort  = 5;
+localparam int TimingDiscarded = 6;
+localparam int TimingStatus    = 7;
+
+// The seven counters, then STATUS
+function automatic logic [ApbAddrW-1:0] timing_addr(int target);
+  return (target == TimingStatus) ? ApbAddrW'(AddrStatus) :
+                                    ApbAddrW'(AddrRspDropped + 4 * target);
+endfunction
+
+task automatic test_count_timing();
+  longint           reads  [TimingTargets];
+  longint           clears [TimingTargets];
+  int               target;
+  int               pick;
+  int               clearing;
+  int               chan;
+  int               commands;
+  logic [DataW-1:0] data;
+  logic [DataW-1:0] limits;
+  string            text;
+
+  if (NumChannels < 5) begin
+    fail("the count_timing test needs five channels");
+    return;
+  end
+  plan_only(0, NumChannels - 1, 8000.0, 12000.0);
+  start_run();
+  limits = mirror_profile[0][RegLimits];
+  set_profile_reg(0, RegLimits, {limits[31:16], 8'hFF, limits[7:0]});
+  acquire(0, NumChannels - 1);
+  foreach (reads[t]) begin
+    reads[t]  = 0;
+    clears[t] = 0;
+  end
+
+  // Converter faults, stray answers and backpressure on both ports. MISS_LIMIT
+  // 255 keeps the channels sampling through runs of lost answers.
+  adc_flagged_pml = 20;
+  adc_lost_pml    = 10;
+  adc_late_pml    = 10;
+  adc_twice_pml   = 20;
+  adc_stray_pml   = 60;
+  adc_ready_pct   = 70;
+  dac_ready_pct   = 50;
+
+  // Bursts of accesses back to back to one target: reads, clearing writes,
+  // commands that discard a request of their channel, and now and then
+  // hold_i until the end of the burst. Each burst starts the traffic that
+  // counts for its target. RSP_FLAGGED and ADC_TIMEOUTS give that fate to the
+  // next request of every channel. The skip counters and STATUS stall a port
+  // for one to two frames, where a request held on the request port makes
+  // its own channel busy. DISCARDED stalls the request port for up to a frame
+  // and sends its commands to a channel with a request out. In bursts on
+  // STATUS hold_i also toggles around the access phase of a read.
+  for (int i = 0; i < TimingAccesses; i++) begin
+    if (i % TimingBurst == 0) begin
+      if (hold_i) begin
+        drive_hold(1'b0);
+      end
+      target = $urandom_range(0, TimingTargets - 1);
+      if (target inside {TimingFlagged, TimingTimeouts}) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          adc_force_fate[c]  = (target == TimingFlagged) ? AdcFlagged : AdcLost;
+          adc_force_count[c] = 1;
+        end
+      end else if (target inside {TimingSkipDac, TimingStatus}) begin
+        dac_stall_until = cycle + $urandom_range(frame_cycles(), 2 * frame_cycles());
+      end else if (target inside {TimingSkipBusy, TimingSkipPort}) begin
+        adc_ready_low_until = cycle + $urandom_range(frame_cycles(), 2 * frame_cycles());
+      end else if (target == TimingDiscarded) begin
+        adc_ready_low_until = cycle + $urandom_range(mirror_slot_cycles, frame_cycles());
+      end
+    end
+    clearing = (target == TimingStatus) ? 60 : 12;
+    commands = clearing + ((target == TimingDiscarded) ? 48 : 12);
+    pick     = $urandom_range(0, 199);
+    if (pick < clearing) begin
+      write_reg(timing_addr(target), (target == TimingStatus) ? 32'h7 : DataW'($urandom));
+      clears[target]++;
+    end else if (pick < commands) begin
+      chan = $urandom_range(0, NumChannels - 1);
+      if (target == TimingDiscarded) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          if (out_busy[c]) begin
+            chan = c;
+          end
+        end
+      end
+      send_command(chan, CmdRelease);
+    end else if (pick < commands + 1) begin
+      drive_hold(1'b1);
+    end else if (target == TimingStatus && pick < commands + 9) begin
+      fork
+        begin
+          wait_cycles($urandom_range(0, 3));
+          drive_hold(!hold_i);
+        end
+        read_reg(AddrStatus, data);
+      join
+      reads[target]++;
+    end else begin
+      read_reg(timing_addr(target), data);
+      reads[target]++;
+    end
+  end
+
+  // Quiet, then every target once more
+  adc_flagged_pml = 0;
+  adc_lost_pml    = 0;
+  adc_late_pml    = 0;
+  adc_twice_pml   = 0;
+  adc_stray_pml   = 0;
+  adc_ready_pct   = 100;
+  dac_ready_pct   = 100;
+  drive_hold(1'b0);
+  wait_frames(4);
+  for (int t = 0; t < TimingTargets; t++) begin
+    read_reg(timing_addr(t), data);
+  end
+
+  // The scoreboard compares every read exactly, which tells the cycle of a
+  // count only for reads in the first cycle that shows it or the cycle before
+  text = "";
+  for (int t = 0; t < TimingTargets; t++) begin
+    text = {text, $sformatf(" %0d/%0d", u_sb.model.n_edge_reads[t], reads[t])};
+    if (u_sb.model.n_edge_reads[t] == 0) begin
+      fail($sformatf("count timing: no read of %04h in or just before the first cycle of a count",
+                     timing_addr(t)));
+    end
+  end
+  if (u_sb.model.n_edge_clears.sum() == 0) begin
+    fail("count timing: no clearing write within a cycle of the one that takes a count");
+  end
+  summary($sformatf("count_timing: reads next to a count of each counter and STATUS%s, clearing writes next to a count %0d of %0d",
+                    text, u_sb.model.n_edge_clears.sum(), clears.sum()));
+endtask
