@@ -318,11 +318,11 @@ reason.
        or the event FIFO, so a grant always finds it QUEUED. The scheduler's
        property test reaches it (``cover_waivers.txt``).
    * - Synthesis margin
-     - ``make synth-mpsn_wlock`` meets the clock by +57.6 ps in three equal
-       runs, on a servo path from the registered Ki operand into the
-       integral term. Synthesis sizes the logic to its own estimate of the
-       layout, and unrelated changes elsewhere in the text have moved this
-       report by tens of picoseconds.
+     - ``make synth-mpsn_wlock`` meets the clock by +18.1 ps in repeated
+       runs, on a path from the engine's delayed context into the code-valid
+       register of the mode stage. Synthesis sizes the logic to its own
+       estimate of the layout, and changes of the mode stage that do not
+       feed this path have moved this report by tens of picoseconds.
    * - Equivalence without the control rule
      - The routed netlist is proved equal with the checker's check for
        glitches on clocks and resets off, so glitches on the block's
