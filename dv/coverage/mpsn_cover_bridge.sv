@@ -31,10 +31,10 @@ endmodule
 bind mpsn_node_bridge mpsn_cover_bridge u_cover_bridge (
     .inst_clk_i     (inst_clk_i),
     .inst_side_rst_n(inst_side_rst_n),
-    .check          (inst_state_q == InstCheck),
-    .raised         (inst_state_q inside {InstRead, InstWrite}),
+    .check          (checking),
+    .raised         (inst_req_q),
     .cas            (op_q == PktCas),
-    .cas_write      ((inst_state_q == InstWrite) || cas_write),
+    .cas_write      (inst_write_q || cas_write),
     .link_up        (link_up_inst),
     .abort          (at_inst.abort_req),
     .ack            (inst_ack_i)

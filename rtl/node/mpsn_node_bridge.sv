@@ -33,18 +33,23 @@ module mpsn_node_bridge
 
   localparam int unsigned TimerW = 16;
 
+  // Core cycles without an instrument edge that mark the clock stopped. A
+  // 10 MHz instrument clock leaves at most 46 cycles between the edges seen.
+  localparam int unsigned StopCycles = 48;
+  localparam int unsigned QuietW = $clog2(StopCycles + 1);
+
+  // Core cycles from the hold to the ring side's own verdict. They cover the
+  // hold's path (one cycle), an access raised just before it took effect and
+  // the raised flag's synchronizer (three), with room for a slow resolution.
+  localparam int unsigned HoldCycles = 8;
+  localparam int unsigned HoldW = $clog2(HoldCycles + 1);
+
   typedef enum logic [1:0] {
     CoreIdle    = 2'd0,
     CoreWait    = 2'd1,
-    CoreConfirm = 2'd2
+    CoreConfirm = 2'd2,
+    CoreDrain   = 2'd3
   } core_state_e;
-
-  typedef enum logic [1:0] {
-    InstIdle  = 2'd0,
-    InstCheck = 2'd1,
-    InstRead  = 2'd2,
-    InstWrite = 2'd3
-  } inst_state_e;
 
   typedef struct packed {
     logic req_toggle;
@@ -55,6 +60,8 @@ module mpsn_node_bridge
 
   typedef struct packed {
     logic ack_toggle;
+    logic raised;
+    logic tick;
     logic inst_ready;
     logic inst_rst_n;
   } to_core_t;
@@ -67,7 +74,13 @@ module mpsn_node_bridge
       core_rst_n: 1'b0
   };
 
-  localparam to_core_t ToCoreReset = '{ack_toggle: 1'b0, inst_ready: 1'b1, inst_rst_n: 1'b0};
+  localparam to_core_t ToCoreReset = '{
+      ack_toggle: 1'b0,
+      raised: 1'b0,
+      tick: 1'b0,
+      inst_ready: 1'b1,
+      inst_rst_n: 1'b0
+  };
 
   // ===========================================================================
   // Reset synchronizers
@@ -76,6 +89,9 @@ module mpsn_node_bridge
   logic inst_side_rst_n;
   logic core_rst_at_inst_n;
   logic inst_rst_at_core_n;
+  logic hold_q;
+  logic hold_rst_n;
+  logic raise_ok;
 
   // Own reset of the instrument domain
   mpsn_rst_sync u_inst_rst_sync (
@@ -98,6 +114,19 @@ module mpsn_node_bridge
       .rst_no(inst_rst_at_core_n)
   );
 
+  // Raise hold. The ring side asserts it while the instrument clock may be
+  // stopped, so it must act with no instrument edge: it reaches the
+  // instrument side as an asynchronous clear and is released on that clock.
+  // Only the request flop reads it, so a hold that meets an edge leaves no
+  // other flop in disagreement.
+  assign hold_rst_n = inst_rst_ni && !hold_q;
+
+  mpsn_rst_sync u_hold_sync (
+      .clk_i (inst_clk_i),
+      .rst_ni(hold_rst_n),
+      .rst_no(raise_ok)
+  );
+
   // ===========================================================================
   // Status synchronizers
   // ===========================================================================
@@ -112,6 +141,8 @@ module mpsn_node_bridge
   logic     core_ready_q;
   logic     ack_toggle_q;
   logic     inst_ready_q;
+  logic     inst_req_q;
+  logic     tick_q;
 
   assign to_inst = '{
           req_toggle: req_toggle_q,
@@ -122,6 +153,8 @@ module mpsn_node_bridge
 
   assign to_core = '{
           ack_toggle: ack_toggle_q,
+          raised: inst_req_q,
+          tick: tick_q,
           inst_ready: inst_ready_q,
           inst_rst_n: inst_rst_at_core_n
       };
@@ -147,6 +180,42 @@ module mpsn_node_bridge
   );
 
   // ===========================================================================
+  // Instrument clock watch
+  // ===========================================================================
+
+  logic              tick_seen_q;
+  logic              tick_moved;
+  logic [QuietW-1:0] quiet_q;
+  logic              clock_stopped;
+
+  always_ff @(posedge inst_clk_i or negedge inst_side_rst_n) begin
+    if (!inst_side_rst_n) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= !tick_q;
+    end
+  end
+
+  // A move clears the verdict in the cycle it is seen, which narrows the
+  // window in which a hold can meet a clock that has just restarted
+  assign tick_moved    = at_core.tick != tick_seen_q;
+  assign clock_stopped = (quiet_q == QuietW'(StopCycles)) && !tick_moved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_seen_q <= 1'b0;
+      quiet_q     <= '0;
+    end else begin
+      tick_seen_q <= at_core.tick;
+      if (tick_moved) begin
+        quiet_q <= '0;
+      end else if (quiet_q != QuietW'(StopCycles)) begin
+        quiet_q <= quiet_q + QuietW'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Core side
   // ===========================================================================
 
@@ -161,6 +230,11 @@ module mpsn_node_bridge
   logic                     timer_expired;
   logic        [TimerW-1:0] timer_q;
   logic        [TimerW-1:0] timer_load;
+  logic                     raised_last_q;
+  logic                     raised_seen_q;
+  logic                     raised_rise;
+  logic        [ HoldW-1:0] hold_age_q;
+  logic                     give_up;
   logic                     rsp_valid_q;
   bridge_rsp_t              rsp_q;
   bridge_rsp_t              result_q;
@@ -169,11 +243,18 @@ module mpsn_node_bridge
   assign inst_down_core = !at_core.inst_rst_n;
   assign link_up_core   = inst_cleared_q && at_core.inst_ready && !inst_down_core;
 
-  assign req_ready_o    = (core_state_q == CoreIdle) && link_up_core;
+  assign req_ready_o    = (core_state_q == CoreIdle) && link_up_core && !clock_stopped;
   assign accept         = req_valid_i && req_ready_o;
   assign ack_seen       = ack_toggle_core_q == req_toggle_q;
   assign timer_load     = (timeout_i == '0) ? TimerW'(1) : timeout_i;
   assign timer_expired  = (timer_q == TimerW'(1));
+
+  // Only a rise after the hand-over counts, because an access from before a
+  // ring-side reset can still be raised when the next one is taken
+  assign raised_rise    = at_core.raised && !raised_last_q;
+
+  // Own verdict of the ring side
+  assign give_up        = (hold_age_q == HoldW'(HoldCycles)) && !raised_seen_q && !raised_rise;
 
   // Request state
   always_comb begin
@@ -189,10 +270,18 @@ module mpsn_node_bridge
           core_state_d = CoreIdle;
         end else if (ack_seen) begin
           core_state_d = CoreConfirm;
+        end else if (give_up) begin
+          core_state_d = CoreDrain;
         end
       end
       CoreConfirm: begin
         core_state_d = CoreIdle;
+      end
+      // Answered already, the instrument side still has to drop the request
+      CoreDrain: begin
+        if (!link_up_core || ack_seen) begin
+          core_state_d = CoreIdle;
+        end
       end
       default: begin
         core_state_d = CoreIdle;
@@ -221,13 +310,42 @@ module mpsn_node_bridge
       req_toggle_q <= !req_toggle_q;
       abort_q      <= 1'b0;
       timer_q      <= timer_load;
-    end else if (core_state_q == CoreConfirm) begin
+    end else if (core_state_d == CoreIdle) begin
       abort_q <= 1'b0;
     end else if ((core_state_q == CoreWait) && !ack_seen && !abort_q) begin
       if (timer_expired) begin
         abort_q <= 1'b1;
       end else begin
         timer_q <= timer_q - TimerW'(1);
+      end
+    end
+  end
+
+  // Hold and raised flag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q        <= 1'b0;
+      hold_age_q    <= '0;
+      raised_last_q <= 1'b0;
+      raised_seen_q <= 1'b0;
+    end else begin
+      if (core_state_d == CoreIdle) begin
+        hold_q <= 1'b0;
+      end else if ((core_state_q == CoreWait) && abort_q && clock_stopped) begin
+        hold_q <= 1'b1;
+      end
+
+      if (!hold_q) begin
+        hold_age_q <= '0;
+      end else if (hold_age_q != HoldW'(HoldCycles)) begin
+        hold_age_q <= hold_age_q + HoldW'(1);
+      end
+
+      raised_last_q <= at_core.raised;
+      if (accept) begin
+        raised_seen_q <= 1'b0;
+      end else if (raised_rise) begin
+        raised_seen_q <= 1'b1;
       end
     end
   end
@@ -263,33 +381,42 @@ module mpsn_node_bridge
       rsp_q       <= '{code: NodeOk, side_effect: 1'b0, data: '0};
     end else begin
       rsp_valid_q <= 1'b0;
-      if ((core_state_q != CoreIdle) && !link_up_core) begin
+      if ((core_state_q inside {CoreWait, CoreConfirm}) && !link_up_core) begin
         rsp_valid_q <= 1'b1;
         rsp_q       <= '{code: NodeInstReset, side_effect: 1'b0, data: '0};
       end else if (core_state_q == CoreConfirm) begin
         rsp_valid_q <= 1'b1;
         rsp_q       <= result_q;
+      end else if ((core_state_q == CoreWait) && (core_state_d == CoreDrain)) begin
+        rsp_valid_q <= 1'b1;
+        rsp_q       <= '{code: NodeBridgeTmo, side_effect: 1'b0, data: '0};
       end
     end
   end
 
   assign rsp_valid_o  = rsp_valid_q;
   assign rsp_o        = rsp_q;
-  assign stalled_o    = abort_q;
-  assign inst_reset_o = !link_up_core;
+  assign stalled_o    = abort_q && (core_state_q != CoreDrain);
+  assign inst_reset_o = !link_up_core || clock_stopped;
 
   // ===========================================================================
   // Instrument side
   // ===========================================================================
 
-  inst_state_e                inst_state_q;
-  inst_state_e                inst_state_d;
+  logic                       taken_q;
+  logic                       taken_d;
   logic                       core_down_inst;
   logic                       core_cleared_q;
   logic                       link_up_inst;
   logic                       req_toggle_inst_q;
   logic                       req_seen_q;
   logic                       new_req;
+  logic                       take;
+  logic                       checking;
+  logic                       raise;
+  logic                       refuse;
+  logic                       access_end;
+  logic                       cas_next;
   logic                       discard_q;
   logic                       keep_result;
   logic                       cas_write;
@@ -298,7 +425,6 @@ module mpsn_node_bridge
   word_t                      word1_q;
   word_t                      cas_data_q;
   logic                       cas_effect_q;
-  logic                       inst_req_q;
   logic                       inst_write_q;
   logic        [InstRegW-1:0] inst_addr_q;
   word_t                      inst_wdata_q;
@@ -307,66 +433,60 @@ module mpsn_node_bridge
   assign core_down_inst = !at_inst.core_rst_n;
   assign link_up_inst   = core_cleared_q && at_inst.core_ready && !core_down_inst;
   assign new_req        = link_up_inst && (req_toggle_inst_q != req_seen_q);
+  assign take           = new_req && !taken_q;
   assign keep_result    = link_up_inst && !discard_q;
   assign cas_write      = (op_q == PktCas) && (inst_rdata_i == inst_wdata_q);
 
+  // A taken request waits one cycle before its raise, so an abort cleared
+  // before its toggle, or a far reset that moved the toggle, is seen first.
+  // The raise moves the request flop alone, and the raised access is then
+  // told apart by that flop.
+  assign checking       = taken_q && !inst_req_q;
+  assign raise          = checking && link_up_inst && !at_inst.abort_req && raise_ok;
+  assign refuse         = checking && link_up_inst && at_inst.abort_req;
+
   // Access sequence
   always_comb begin
-    inst_state_d = inst_state_q;
-    answer       = 1'b0;
-    result_d     = '{code: NodeOk, side_effect: 1'b0, data: '0};
-    case (inst_state_q)
-      InstIdle: begin
-        if (new_req) begin
-          inst_state_d = InstCheck;
-        end
+    answer     = 1'b0;
+    access_end = 1'b0;
+    cas_next   = 1'b0;
+    result_d   = '{code: NodeOk, side_effect: 1'b0, data: '0};
+    if (refuse) begin
+      answer   = 1'b1;
+      result_d = '{code: NodeBridgeTmo, side_effect: 1'b0, data: '0};
+    end else if (inst_req_q && inst_ack_i && !inst_write_q) begin
+      result_d = '{code: NodeOk, side_effect: inst_side_effect_i, data: inst_rdata_i};
+      if ((op_q == PktCas) && !cas_write) begin
+        result_d.code = NodeCasMismatch;
       end
-      // The request waits here one cycle, so an abort cleared before its
-      // toggle, or a far reset that moved the toggle, is seen before the raise
-      InstCheck: begin
-        if (!link_up_inst) begin
-          inst_state_d = InstIdle;
-        end else if (at_inst.abort_req) begin
-          inst_state_d = InstIdle;
-          answer       = 1'b1;
-          result_d     = '{code: NodeBridgeTmo, side_effect: 1'b0, data: '0};
-        end else if (op_q == PktWrite) begin
-          inst_state_d = InstWrite;
-        end else begin
-          inst_state_d = InstRead;
-        end
+      if (cas_write && keep_result) begin
+        cas_next = 1'b1;
+      end else begin
+        access_end = 1'b1;
+        answer     = keep_result;
       end
-      InstRead: begin
-        if (inst_ack_i) begin
-          result_d = '{code: NodeOk, side_effect: inst_side_effect_i, data: inst_rdata_i};
-          if ((op_q == PktCas) && !cas_write) begin
-            result_d.code = NodeCasMismatch;
-          end
-          if (cas_write && keep_result) begin
-            inst_state_d = InstWrite;
-          end else begin
-            inst_state_d = InstIdle;
-            answer       = keep_result;
-          end
-        end
+    end else if (inst_req_q && inst_ack_i) begin
+      access_end = 1'b1;
+      answer     = keep_result;
+      if (op_q == PktCas) begin
+        result_d = '{code: NodeOk, side_effect: cas_effect_q, data: cas_data_q};
       end
-      InstWrite: begin
-        if (inst_ack_i) begin
-          inst_state_d = InstIdle;
-          answer       = keep_result;
-          if (op_q == PktCas) begin
-            result_d = '{code: NodeOk, side_effect: cas_effect_q, data: cas_data_q};
-          end
-        end
-      end
-    endcase
+    end
   end
+
+  assign taken_d = take || (taken_q && !(checking && !link_up_inst) && !refuse && !access_end);
 
   always_ff @(posedge inst_clk_i or negedge inst_side_rst_n) begin
     if (!inst_side_rst_n) begin
-      inst_state_q <= InstIdle;
+      taken_q    <= 1'b0;
+      inst_req_q <= 1'b0;
     end else begin
-      inst_state_q <= inst_state_d;
+      taken_q <= taken_d;
+      if (raise) begin
+        inst_req_q <= 1'b1;
+      end else if (access_end) begin
+        inst_req_q <= 1'b0;
+      end
     end
   end
 
@@ -379,7 +499,7 @@ module mpsn_node_bridge
       req_seen_q   <= 1'b0;
       ack_toggle_q <= 1'b0;
     end else begin
-      if (new_req && (inst_state_q == InstIdle)) begin
+      if (take) begin
         req_seen_q <= req_toggle_inst_q;
       end
       if (answer) begin
@@ -392,17 +512,17 @@ module mpsn_node_bridge
   always_ff @(posedge inst_clk_i or negedge inst_side_rst_n) begin
     if (!inst_side_rst_n) begin
       discard_q <= 1'b0;
-    end else if (inst_state_d == InstIdle) begin
+    end else if (!taken_d) begin
       discard_q <= 1'b0;
     end else if (!link_up_inst && inst_req_q) begin
       discard_q <= 1'b1;
     end
   end
 
-  // Instrument port
+  // Instrument port. The words and the write flag are set up when the
+  // request is taken, a cycle ahead of the raise.
   always_ff @(posedge inst_clk_i or negedge inst_side_rst_n) begin
     if (!inst_side_rst_n) begin
-      inst_req_q   <= 1'b0;
       inst_write_q <= 1'b0;
       inst_addr_q  <= '0;
       inst_wdata_q <= '0;
@@ -410,42 +530,25 @@ module mpsn_node_bridge
       word1_q      <= '0;
       cas_data_q   <= '0;
       cas_effect_q <= 1'b0;
-    end else begin
-      case (inst_state_q)
-        InstIdle: begin
-          // The request words were written a full synchronizer delay ago
-          if (new_req) begin
-            op_q         <= req_q.op;
-            inst_addr_q  <= req_q.addr;
-            inst_wdata_q <= req_q.word0;
-            word1_q      <= req_q.word1;
-          end
-        end
-        InstCheck: begin
-          inst_req_q   <= (inst_state_d == InstRead) || (inst_state_d == InstWrite);
-          inst_write_q <= (inst_state_d == InstWrite);
-        end
-        InstRead: begin
-          if (inst_ack_i) begin
-            inst_req_q   <= (inst_state_d == InstWrite);
-            inst_write_q <= (inst_state_d == InstWrite);
-            inst_wdata_q <= word1_q;
-            cas_data_q   <= inst_rdata_i;
-            cas_effect_q <= inst_side_effect_i;
-          end
-        end
-        InstWrite: begin
-          if (inst_ack_i) begin
-            inst_req_q   <= 1'b0;
-            inst_write_q <= 1'b0;
-          end
-        end
-      endcase
+    end else if (take) begin
+      // The request words were written a full synchronizer delay ago
+      inst_write_q <= (req_q.op == PktWrite);
+      op_q         <= req_q.op;
+      inst_addr_q  <= req_q.addr;
+      inst_wdata_q <= req_q.word0;
+      word1_q      <= req_q.word1;
+    end else if (cas_next) begin
+      inst_write_q <= 1'b1;
+      inst_wdata_q <= word1_q;
+      cas_data_q   <= inst_rdata_i;
+      cas_effect_q <= inst_side_effect_i;
+    end else if (!taken_d) begin
+      inst_write_q <= 1'b0;
     end
   end
 
   assign inst_req_o   = inst_req_q;
-  assign inst_write_o = inst_write_q;
+  assign inst_write_o = inst_req_q && inst_write_q;
   assign inst_addr_o  = inst_addr_q;
   assign inst_wdata_o = inst_wdata_q;
 
@@ -497,18 +600,22 @@ module mpsn_node_bridge
   `MPSN_ASSERT(a_stall_busy, stalled_o |-> (core_state_q != CoreIdle), clk_i, rst_ni)
   `MPSN_ASSERT(a_rsp_after_req, rsp_valid_o |-> $past(core_state_q != CoreIdle), clk_i, rst_ni)
 
+  // A stopped clock is answered by the ring side only for an access never
+  // raised, under a hold, and only once
+  `MPSN_ASSERT(a_drain_held, (core_state_q == CoreDrain) |-> hold_q && abort_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_drain_silent, (core_state_q == CoreDrain) |=> !rsp_valid_o, clk_i, rst_ni)
+  `MPSN_ASSERT(a_hold_after_abort, $rose(hold_q) |-> $past(abort_q && clock_stopped), clk_i, rst_ni)
+
   // Instrument port handshake
 `ifndef SYNTHESIS
   localparam int unsigned CmdW = 1 + InstRegW + DataW;
 
   logic [CmdW-1:0] inst_cmd;
   logic [ DataW:0] inst_read_data;
-  logic            cas_write_due;
   logic            read_ack;
 
   assign inst_cmd       = {inst_write_o, inst_addr_o, inst_wdata_o};
   assign inst_read_data = {inst_side_effect_i, inst_rdata_i};
-  assign cas_write_due  = (inst_state_q == InstRead) && inst_ack_i && cas_write && keep_result;
   assign read_ack       = inst_req_o && inst_ack_i && !inst_write_o;
 `endif
 
@@ -520,18 +627,18 @@ module mpsn_node_bridge
                inst_side_rst_n)
   `MPSN_ASSERT(a_inst_req_held, inst_req_o && !inst_ack_i |=> inst_req_o && $stable(inst_cmd),
                inst_clk_i, inst_side_rst_n)
-  `MPSN_ASSERT(a_inst_req_state, inst_req_o == (inst_state_q inside {InstRead, InstWrite}),
-               inst_clk_i, inst_side_rst_n)
+  `MPSN_ASSERT(a_inst_req_taken, inst_req_o |-> taken_q, inst_clk_i, inst_side_rst_n)
   `MPSN_ASSERT(a_cas_write_next,
-               cas_write_due |=> inst_req_o && inst_write_o && (inst_wdata_o == word1_q),
-               inst_clk_i, inst_side_rst_n)
+               cas_next |=> inst_req_o && inst_write_o && (inst_wdata_o == word1_q), inst_clk_i,
+               inst_side_rst_n)
 
   // One answer for each request taken
   `MPSN_ASSERT(a_answer_once, answer |-> (ack_toggle_q != req_seen_q), inst_clk_i, inst_side_rst_n)
-  `MPSN_ASSERT(a_take_idle, new_req && (inst_state_q == InstIdle) |-> (ack_toggle_q == req_seen_q),
-               inst_clk_i, inst_side_rst_n)
+  `MPSN_ASSERT(a_take_idle, take |-> (ack_toggle_q == req_seen_q), inst_clk_i, inst_side_rst_n)
   `MPSN_ASSERT(a_no_raise_after_abort,
-               (inst_state_q == InstCheck) && link_up_inst && at_inst.abort_req |=> !inst_req_o,
-               inst_clk_i, inst_side_rst_n)
+               checking && link_up_inst && at_inst.abort_req |=> !inst_req_o, inst_clk_i,
+               inst_side_rst_n)
+  `MPSN_ASSERT(a_no_raise_in_hold, checking && !raise_ok |=> !inst_req_o, inst_clk_i,
+               inst_side_rst_n)
 
 endmodule
