@@ -17,6 +17,8 @@ module mpsn_node_bridge_tb;
   localparam int TimeoutLong = 1024;
   localparam int ReadyLimit = 64;
   localparam int OrphanEdges = 3;
+  localparam int StopLimit = 64;
+  localparam realtime SlowHalf = 50.0;
 
   typedef logic [InstRegW-1:0] inst_addr_t;
 
@@ -69,6 +71,8 @@ module mpsn_node_bridge_tb;
 
   bit                 inst_clk_run;
   bit                 inst_clk_stopped;
+  realtime            inst_half;
+  realtime            last_rise_time;
 
   initial clk = 1'b0;
   always #(CoreHalf) clk = ~clk;
@@ -76,16 +80,18 @@ module mpsn_node_bridge_tb;
   // The instrument clock is stopped low, and its half periods wander so that
   // the two clocks meet at every phase
   initial begin
-    inst_clk = 1'b0;
+    inst_clk  = 1'b0;
+    inst_half = InstHalf;
     forever begin
       if (!inst_clk_run) begin
         inst_clk_stopped = 1'b1;
         wait (inst_clk_run);
         inst_clk_stopped = 1'b0;
       end
-      #(InstHalf + real'($urandom_range(0, 400)) / 1000.0);
-      inst_clk = 1'b1;
-      #(InstHalf + real'($urandom_range(0, 400)) / 1000.0);
+      #(inst_half + real'($urandom_range(0, 400)) / 1000.0);
+      inst_clk       = 1'b1;
+      last_rise_time = $realtime;
+      #(inst_half + real'($urandom_range(0, 400)) / 1000.0);
       inst_clk = 1'b0;
     end
   end
@@ -521,6 +527,8 @@ module mpsn_node_bridge_tb;
   int unsigned cur_timeout;
   int          since_accept;
   int          inst_low_cycles;
+  bit          stop_seen;
+  realtime     stop_latency_max;
   realtime     answer_latency_min;
   realtime     answer_latency_max;
 
@@ -541,6 +549,23 @@ module mpsn_node_bridge_tb;
         if (inst_low_cycles >= 4 && inst_reset !== 1'b1) fail("inst_reset_o low in reset");
         if (settle_cycles > ReadyLimit && inst_reset !== 1'b0) fail("inst_reset_o stuck high");
         if (req_ready && inst_low_cycles >= 4) fail("req_ready_o high in instrument reset");
+
+        // A stopped instrument clock is seen within StopLimit core cycles of its last edge
+        if (!inst_clk_stopped) begin
+          stop_seen = 1'b0;
+        end else if (inst_reset === 1'b1 && !stop_seen) begin
+          stop_seen = 1'b1;
+          if ($realtime - last_rise_time > stop_latency_max) begin
+            stop_latency_max = $realtime - last_rise_time;
+          end
+        end else if (!stop_seen && ($realtime - last_rise_time > StopLimit * 2 * CoreHalf)) begin
+          fail("stopped instrument clock not reported as in reset");
+          stop_seen = 1'b1;
+        end
+        if (inst_clk_stopped && ($realtime - last_rise_time > StopLimit * 2 * CoreHalf) &&
+            req_ready) begin
+          fail("req_ready_o high with the instrument clock stopped");
+        end
         if (stalled && !cur_valid) fail("stalled_o high with no request");
 
         // Answer first, a new request may be taken in the same cycle
@@ -721,6 +746,33 @@ module mpsn_node_bridge_tb;
     measure = 1'b0;
   endtask
 
+  // Waits for the answer that the ring side gives alone, with the clock still
+  // stopped, to an access that was never raised. It is due StopLimit core
+  // cycles after the later of the timeout and the last instrument edge.
+  task automatic await_stopped_end(string what);
+    realtime due;
+    due = accept_time + real'(cur_timeout) * 2 * CoreHalf;
+    if (last_rise_time > due) due = last_rise_time;
+    due += StopLimit * 2 * CoreHalf;
+    while (cur_valid && $realtime <= due) @(posedge clk);
+    if (cur_valid) begin
+      fail($sformatf("%s: no answer with the instrument clock stopped", what));
+      inst_clk_run = 1'b1;
+      await_answer();
+    end else if (last_code != NodeBridgeTmo) begin
+      fail($sformatf("%s: ended %0d with the clock stopped, expected BRIDGE_TIMEOUT", what,
+                     last_code));
+    end
+  endtask
+
+  // Nothing reached the instrument since the last answer
+  task automatic expect_no_access(string what);
+    drain_resets();
+    if (nonreset_count() != 0) begin
+      fail($sformatf("%s: %0d instrument accesses after BRIDGE_TIMEOUT", what, nonreset_count()));
+    end
+  endtask
+
   // Instrument clock stopped before the toggle can be seen
   task automatic stop_before_toggle(int op_pick);
     treq_t r;
@@ -729,12 +781,12 @@ module mpsn_node_bridge_tb;
     stop_inst_clock();
     r = random_req(op_pick);
     offer(r, 8);
-    core_cycles(150);
-    if (!cur_valid) fail("answered with the instrument clock stopped");
-    if (!stalled) fail("stalled_o low after the timeout");
+    await_stopped_end("stop before toggle");
+    core_cycles(20);
+    if (stalled) fail("stalled_o high after the answer");
     inst_clk_run = 1'b1;
-    await_answer();
-    if (last_code != NodeBridgeTmo) fail($sformatf("stop before toggle ended %0d", last_code));
+    core_cycles(100);
+    expect_no_access("stop before toggle");
   endtask
 
   // Instrument clock stopped while the access is raised
@@ -888,8 +940,185 @@ module mpsn_node_bridge_tb;
   endtask
 
   // ===========================================================================
+  // Clock stop phases
+  // ===========================================================================
+
+  int count_stop_raised;
+  int count_stop_unraised;
+  int count_stop_done;
+  int count_return_timeout;
+  int count_return_done;
+
+  // The clock stops after the given instrument edges from the hand-over, or one
+  // more. An access not raised by then ends with BRIDGE_TIMEOUT while the
+  // clock stays stopped and is never raised later. A raised one is neither
+  // answered nor dropped until the clock runs, and then completes once.
+  task automatic stop_at_edge(int edges, int op_pick, int unsigned tmo, int rest);
+    treq_t r;
+    bit    raised;
+    bit    done;
+    string what;
+    what = $sformatf("stop after %0d edges, op %0d, timeout %0d", edges, op_pick, tmo);
+    set_delay(0, 3);
+    r = random_req(op_pick);
+    offer(r, tmo);
+    inst_cycles(edges);
+    stop_inst_clock();
+    raised = inst_req;
+    done   = !cur_valid || (nonreset_count() > 0);
+    if (raised) begin
+      count_stop_raised++;
+      core_cycles(tmo + 2 * StopLimit);
+      if (!cur_valid) fail($sformatf("%s: raised access answered while stopped", what));
+      if (!stalled) fail($sformatf("%s: stalled_o low after the timeout", what));
+      if (!inst_req) fail($sformatf("%s: raised access dropped while stopped", what));
+      core_cycles(rest);
+      inst_clk_run = 1'b1;
+      await_answer();
+      if (last_code inside {NodeBridgeTmo, NodeInstReset}) begin
+        fail($sformatf("%s: raised access ended %0d", what, last_code));
+      end
+    end else if (done) begin
+      count_stop_done++;
+      repeat (20) if (cur_valid) @(posedge clk);
+      if (cur_valid) fail($sformatf("%s: completed access not answered while stopped", what));
+      core_cycles(rest);
+      inst_clk_run = 1'b1;
+      await_answer();
+    end else begin
+      count_stop_unraised++;
+      await_stopped_end(what);
+      core_cycles(rest);
+      inst_clk_run = 1'b1;
+      core_cycles(100);
+      expect_no_access(what);
+    end
+  endtask
+
+  // The clock stops after the given instrument edges from the hand-over, with
+  // the request in the synchronizer or waiting for its raise, and runs again
+  // back core cycles and a fraction after the hand-over, swept across the
+  // timeout, the hold and the ring side's own answer. Either outcome is
+  // allowed, and the scoreboard holds each to what reached the instrument.
+  task automatic return_around(int unsigned tmo, int edges, int from, int upto, int steps);
+    for (int back = from; back <= upto; back++) begin
+      for (int step = 0; step < steps; step++) begin
+        treq_t r;
+        set_delay(0, 2);
+        r = random_req((back % 3) * 40);
+        offer(r, tmo);
+        fork
+          begin
+            inst_cycles(edges);
+            inst_clk_run = 1'b0;
+          end
+          core_cycles(back);
+        join
+        #(2 * CoreHalf * step / steps);
+        inst_clk_run = 1'b1;
+        await_answer();
+        if (last_code == NodeBridgeTmo) begin
+          count_return_timeout++;
+          core_cycles(40);
+          expect_no_access($sformatf("return %0d cycles after the hand-over", back));
+        end else begin
+          count_return_done++;
+        end
+      end
+    end
+  endtask
+
+  // One reset alone while the clock is stopped, with the request in the
+  // synchronizer, raised, or already answered, then a request in the first
+  // cycle after the reset and the clock running again later
+  task automatic reset_while_stopped(bit ring, int edges, int hold_cycles);
+    treq_t r;
+    set_delay(($urandom_range(0, 1) == 0) ? 0 : 6, 8);
+    r = random_req(-1);
+    offer(r, 30);
+    inst_cycles(edges);
+    stop_inst_clock();
+    core_cycles(hold_cycles);
+    if (ring) begin
+      ring_reset($urandom_range(0, 12));
+    end else begin
+      @(negedge clk);
+      inst_reset_pulse(real'($urandom_range(1, 40)));
+    end
+    first_after_reset();
+    core_cycles($urandom_range(0, 200));
+    inst_clk_run = 1'b1;
+    wait (!req_valid);
+    await_answer();
+  endtask
+
+  // A clock at the low end of the range is never taken as stopped
+  task automatic slow_clock(int n);
+    inst_half = SlowHalf;
+    for (int i = 0; i < n; i++) begin
+      set_delay(0, 2);
+      transfer(random_req(-1), TimeoutLong);
+    end
+    inst_half = InstHalf;
+  endtask
+
+  task automatic clock_stop_test();
+    for (int edges = 0; edges < 9; edges++) begin
+      for (int op = 0; op < 3; op++) begin
+        stop_at_edge(edges, op * 40, 10, $urandom_range(0, 200));
+        stop_at_edge(edges, op * 40, 150, $urandom_range(0, 200));
+      end
+    end
+    $display("INFO    stops: %0d raised, %0d not raised, %0d completed", count_stop_raised,
+             count_stop_unraised, count_stop_done);
+
+    return_around(100, 0, 60, 130, 1);
+    return_around(20, 0, 10, 80, 1);
+    return_around(100, 3, 60, 130, 1);
+    return_around(20, 3, 10, 80, 1);
+
+    // Restarts in the few cycles before the hold, a quarter cycle apart
+    for (int edges = 2; edges < 6; edges++) begin
+      return_around(100, edges, 94, 102, 4);
+    end
+    $display("INFO    returns: %0d ended BRIDGE_TIMEOUT, %0d completed", count_return_timeout,
+             count_return_done);
+
+    for (int i = 0; i < 40; i++) begin
+      reset_while_stopped(i % 2 == 0, (i / 2) % 8, $urandom_range(0, 150));
+    end
+    slow_clock(40);
+    random_traffic(100);
+
+    core_cycles(500);
+    take_orphans(0);
+    finish_orphans();
+    drain_resets();
+    $display("INFO    stop seen at most %0.2f ns after the last instrument edge", stop_latency_max);
+    $display("INFO    ok %0d mismatch %0d timeout %0d inst_reset %0d", count_ok, count_mismatch,
+             count_timeout, count_reset);
+    if (count_stop_raised == 0 || count_stop_unraised == 0 || count_stop_done == 0 ||
+        count_return_timeout == 0 || count_return_done == 0 || count_reset == 0 ||
+        count_orphan_done == 0) begin
+      fail("a case was never reached");
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
+
+  string test_name;
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $error("bridge test failed");
+    end
+    $finish;
+  endtask
 
   initial begin
     rst_n              = 1'b0;
@@ -901,6 +1130,7 @@ module mpsn_node_bridge_tb;
     serial             = 1;
     raise_latency_min  = 1.0e9;
     answer_latency_min = 1.0e9;
+    stop_latency_max   = 0.0;
     set_delay(0, 2);
     reference_reset();
     core_cycles(5);
@@ -908,6 +1138,11 @@ module mpsn_node_bridge_tb;
     acc_log.delete();
     reference_reset();
     ring_reset(3);
+
+    if ($value$plusargs("TEST=%s", test_name) && test_name == "clock_stop") begin
+      clock_stop_test();
+      finish_test();
+    end
 
     measure = 1'b1;
     set_delay(0, 0);
@@ -927,6 +1162,7 @@ module mpsn_node_bridge_tb;
     end
     timeout_sweep();
     $display("INFO    clock stop phases done at cycle %0d", cycle);
+    $display("INFO    stop seen at most %0.2f ns after the last instrument edge", stop_latency_max);
 
     ring_reset_traffic(300);
     $display("INFO    ring-side resets done at cycle %0d", cycle);
@@ -952,13 +1188,7 @@ module mpsn_node_bridge_tb;
         count_stall_after_ack == 0 || count_orphan_lost == 0) begin
       fail("a case was never reached");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED (%0d errors)", errors);
-      $error("bridge test failed");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule
