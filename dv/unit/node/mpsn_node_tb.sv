@@ -544,6 +544,22 @@ module mpsn_node_tb;
     return timeline_level(inst_reset_edges, t, ResetWindow, 1);
   endfunction
 
+  // The node reports the instrument domain in reset while it is reset or its
+  // clock is stopped, each seen within ResetWindow cycles
+  function automatic int inst_down_at(int t);
+    int reset;
+    int stop;
+    reset = inst_reset_at(t);
+    stop  = timeline_level(inst_stop_edges, t, ResetWindow, 0);
+    if ((reset == 1) || (stop == 1)) begin
+      return 1;
+    end
+    if ((reset == 2) || (stop == 2)) begin
+      return 2;
+    end
+    return 0;
+  endfunction
+
   function automatic bit clock_stopped_between(int from, int upto);
     int level;
     level = 0;
@@ -631,7 +647,7 @@ module mpsn_node_tb;
           end
         end
         stall = stalled_at(t);
-        reset = inst_reset_at(t);
+        reset = inst_down_at(t);
         if ((stall == 2) || (reset == 2)) begin
           known = 1'b0;
         end
@@ -1194,7 +1210,7 @@ module mpsn_node_tb;
         end
       end
     end
-    reset    = inst_reset_at(t);
+    reset    = inst_down_at(t);
     stall    = stalled_at(t);
     for (int view = 0; view < 2; view++) begin
       for (int r = 0; r < 2; r++) begin
@@ -1603,7 +1619,7 @@ module mpsn_node_tb;
         taken = 1'b1;
       end else if ((e.reset_hit || (inst_reset_at(c) != 0) ||
                     (timeline_level(inst_reset_edges, e.queued, 0, 1) == 1) ||
-                    inst_reset_after(e.queued)) &&
+                    inst_reset_after(e.queued) || (e.stop_hit && !e.raised)) &&
                    (p == build(e.rsp_hdr, rsp(1'b1, NodeInstReset, 1'b0, 1'b0, '0)))) begin
         complete(h, NodeInstReset, 1'b0, '0, c - 16, 1'b0);
         taken = 1'b1;
@@ -2228,6 +2244,7 @@ module mpsn_node_tb;
       "m6":      test_m6();
       "m7":      test_m7();
       "inst_reset_sweep": test_inst_reset_sweep();
+      "clock_stop":       test_clock_stop();
       "hec_escape":       test_hec_escape();
       "reset_sync_retry": test_reset_sync_retry();
       "false_phase":      test_false_phase();

@@ -566,6 +566,7 @@ task automatic stalled_phase(string what, int phase);
   hdr_t h;
   hdr_t other;
   obs_t o;
+  bit   found;
   int   mark;
   int   waited;
   word_t data;
@@ -594,45 +595,52 @@ task automatic stalled_phase(string what, int phase);
   end
   wait_cycles(300);
 
-  // Other hosts are told STALLED, the stalled request PENDING
+  // A write never raised has ended by now, one raised is still held
+  wait_answer(h, mark, 1'b1, 1, o, found);
+  if (phase == 0) begin
+    check(found && (o.plain[62:59] == NodeBridgeTmo), {what, ": no BRIDGE_TIMEOUT while stopped"});
+  end else begin
+    check(!found, {what, ": raised write answered FINAL while stopped"});
+  end
+
+  // Other hosts are told the instrument domain is in reset
   other = req_hdr(1, PktWrite, 16'(16'h0410 + phase), 1'b0, next_seq[1]);
   next_seq[1]++;
   mark = observed.size();
   send_logged(other, 32'hB100_0000 + phase, '0);
-  expect_answer({what, ": other host"}, other, mark, 1'b1, NodeStalled, 1'b0, '0, 1'b1, o);
+  expect_answer({what, ": other host"}, other, mark, 1'b1, NodeInstReset, 1'b0, '0, 1'b1, o);
   h.retry = 1'b1;
   mark = observed.size();
   send_logged(h, data, '0);
-  expect_answer({what, ": retry"}, h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  if (phase == 0) begin
+    expect_answer({what, ": retry"}, h, mark, 1'b1, NodeBridgeTmo, 1'b1, '0, 1'b1, o);
+  end else begin
+    expect_answer({what, ": retry"}, h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  end
   wait_cycles(100);
   ack_min = 0;
   ack_max = 2;
   @(negedge clk);
   inst_clock(1'b1);
-  h.retry = 1'b0;
-  wait_answer(h, 0, 1'b1, AnswerWait, o, mark);
-  check(mark == 1, {what, ": no FINAL after the clock restarted"});
-  if (mark == 1) begin
-    if (phase == 0) begin
-      check(o.plain[62:59] == NodeBridgeTmo, $sformatf("%s: code %0d, expected BRIDGE_TIMEOUT",
-                                                        what, o.plain[62:59]));
-    end else begin
-      check(o.plain[62:59] == NodeOk, $sformatf("%s: code %0d, expected OK", what,
-                                                o.plain[62:59]));
-    end
+  if (phase != 0) begin
+    h.retry = 1'b0;
+    wait_answer(h, 0, 1'b1, AnswerWait, o, found);
+    check(found && (o.plain[62:59] == NodeOk), {what, ": no FINAL OK after the clock restarted"});
   end
   wait_cycles(200);
   check(writes_of(16'h0400 + phase, data) == (phase == 0 ? 0 : 1),
         $sformatf("%s: write applied %0d times", what, writes_of(16'h0400 + phase, data)));
   check(writes_of(16'h0410 + phase, 32'hB100_0000 + phase) == 0,
-        {what, ": write answered STALLED applied"});
+        {what, ": write answered INST_RESET applied"});
 endtask
 
 task automatic test_bridge();
   hdr_t  h;
+  hdr_t  other;
   obs_t  o;
   word_t record;
   int    mark;
+  int    later;
   int    waited;
   sync_host(0, 7'd0, 7'd0, record);
   sync_host(1, 7'd0, 7'd0, record);
@@ -669,19 +677,33 @@ task automatic test_bridge();
   wait_cycles(200);
   check(writes_of('h430, 32'hB300_0000) == 1, "write stopped in its acknowledge: not applied once");
 
-  // A slow instrument past the timeout: the access completes normally
+  // A slow instrument past the timeout stalls the bridge: other hosts are
+  // told STALLED, a retry of the access PENDING, and the access completes
   ack_min = 100;
   ack_max = 100;
   h = req_hdr(0, PktWrite, 16'h0440, 1'b0, next_seq[0]);
   next_seq[0]++;
   mark = observed.size();
   send_logged(h, 32'hB400_0000, '0);
+  expect_answer("slow write: PENDING", h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_cycles(150);
+  other = req_hdr(1, PktWrite, 16'h0441, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  later = observed.size();
+  send_logged(other, 32'hB410_0000, '0);
+  expect_answer("slow write: other host", other, later, 1'b1, NodeStalled, 1'b0, '0, 1'b1, o);
+  h.retry = 1'b1;
+  later = observed.size();
+  send_logged(h, 32'hB400_0000, '0);
+  expect_answer("slow write: retry", h, later, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  h.retry = 1'b0;
   wait_answer(h, mark, 1'b1, AnswerWait, o, waited);
   check(waited == 1 && o.plain[62:59] == NodeOk, "slow write past the timeout: not OK");
   ack_min = 0;
   ack_max = 3;
   wait_cycles(200);
   check(writes_of('h440, 32'hB400_0000) == 1, "slow write past the timeout: not applied once");
+  check(writes_of('h441, 32'hB410_0000) == 0, "write answered STALLED applied");
   finish_checks(1'b1);
 endtask
 
@@ -1030,15 +1052,24 @@ task automatic test_m6();
   sync_host(1, 7'd60, 7'd0, record);
   set_local(16'h8003, 32'd64);
 
-  // STALLED, with the retry arriving after the bridge recovered
-  hold_write("M-6 held write", 1, 16'h0730, 32'h7300_0001, held);
+  // STALLED by a slow instrument, with the retry arriving after the bridge
+  // recovered
+  ack_min = 1000;
+  ack_max = 1000;
+  held = req_hdr(1, PktWrite, 16'h0730, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  mark = observed.size();
+  send_logged(held, 32'h7300_0001, '0);
+  expect_answer("M-6 slow write: PENDING", held, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
   wait_cycles(300);
   access("write during a stall", 0, PktWrite, 16'h0731, 32'h7310_0001, '0, NodeStalled, '0, 1'b1,
          h);
   expect_record("after STALLED", 0, 1'b1, 1'b1, h.seq);
-  restart_clock();
+  ack_min   = 0;
+  ack_max   = 2;
+  inst_wait = 1;
   wait_answer(held, 0, 1'b1, AnswerWait, o, found);
-  check(found && (o.plain[62:59] == NodeOk), "held write of host 1: no FINAL OK");
+  check(found && (o.plain[62:59] == NodeOk), "slow write of host 1: no FINAL OK");
   wait_cycles(200);
   local_read(2, 16'h8008, value);
   check(!value[4], $sformatf("NODE_STATUS %08h: bridge still stalled", value));
@@ -1223,6 +1254,118 @@ task automatic test_m7();
   wait_cycles(100);
   check(writes_of('h750, 32'h7500_0002) == 1, "broadcast 10 after the sync op: not applied once");
   ack_max = 3;
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Instrument clock stopped with a write in the synchronizer
+// ===========================================================================
+
+// The write is handed over and its clock stops 20 cycles after the request's
+// last byte, before the raise. It ends with BRIDGE_TIMEOUT while the clock
+// stays stopped, the node reports the instrument domain in reset, and its
+// host reaches the node again. The write is never applied.
+task automatic test_clock_stop();
+  localparam word_t Data = 32'h5700_0005;
+  hdr_t  h;
+  hdr_t  other;
+  obs_t  pending;
+  obs_t  o;
+  word_t record;
+  word_t value;
+  bit    found;
+  int    mark;
+  int    ahead;
+  int    accesses;
+  sync_host(0, 7'd4, 7'd0, record);
+  sync_host(1, 7'd0, 7'd0, record);
+  sync_host(2, 7'd0, 7'd0, record);
+  check(next_seq[0] == 7'd5, $sformatf("host 0 continues with %0d, expected 5", next_seq[0]));
+  ack_min  = 0;
+  ack_max  = 2;
+  accesses = inst_accesses;
+
+  // Write of host 0, sequence 5, to register 0x0010
+  h = req_hdr(0, PktWrite, 16'h0010, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  ahead = drive_q.size();
+  mark  = observed.size();
+  send_logged(h, Data, '0);
+  wait_cycles(ahead + 16 + 20);
+  check(!inst_req && (inst_accesses == accesses), "write raised before its clock stopped");
+  inst_clock(1'b0);
+  expect_answer("stopped write: first answer", h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, pending);
+
+  // Ended within BRIDGE_TIMEOUT and 64 cycles of the hand-over, which follows
+  // the request's 16 bytes, and one packet more to reach an insertion point
+  wait_answer(h, mark, 1'b1, 1024 + 64 + 32 + 64, o, found);
+  check(found, "stopped write: no FINAL with the clock stopped");
+  if (found) begin
+    $display("NOTE    stopped write ended %0d cycles after its request", o.cycle - pending.cycle);
+    check(o.plain[62:59] == NodeBridgeTmo, $sformatf("stopped write: code %0d, expected %0d",
+                                                     o.plain[62:59], NodeBridgeTmo));
+    check(o.cycle - pending.cycle <= 16 + 1024 + 64 + 16, $sformatf(
+          "stopped write: FINAL %0d cycles after the request", o.cycle - pending.cycle));
+  end
+
+  // Idle packets, then other hosts see the instrument domain in reset
+  wait_cycles(4000);
+  other = req_hdr(1, PktRead, 16'h0020, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  mark = observed.size();
+  send(build(other, '0));
+  expect_answer("read of host 1", other, mark, 1'b1, NodeInstReset, 1'b0, '0, 1'b1, o);
+  local_read(2, 16'h8008, value);
+  check(value == {21'h0, 3'b000, 2'b00, 1'b1, 1'b0, 2'b00, 2'(DelinSync)}, $sformatf(
+        "NODE_STATUS %08h with the clock stopped", value));
+
+  // Host 0 reaches the node: the retry is replayed, a sync op finds the
+  // write done, and a node-local read is answered at once
+  h.retry = 1'b1;
+  h.tag   = h.tag + 4'd1;
+  mark = observed.size();
+  send_logged(h, Data, '0);
+  expect_answer("retry of the stopped write", h, mark, 1'b1, NodeBridgeTmo, 1'b1, '0, 1'b1, o);
+  sync_host(0, 7'd20, 7'd0, record);
+  check(record[8:0] == {1'b1, 1'b1, 7'd5}, $sformatf("record of host 0 %03h in the sync op",
+                                                   record[8:0]));
+  local_read(0, 16'h8000, value);
+  check(value == {16'h0, 8'd1, 2'b00, NodeId}, $sformatf("NODE_INFO %08h for host 0", value));
+
+  // The clock runs again, and the write is never applied
+  @(negedge clk);
+  inst_clock(1'b1);
+  wait_cycles(300);
+  check(writes_of('h10, Data) == 0, "stopped write applied after the clock restarted");
+  check(inst_accesses == accesses, "instrument access after the clock restarted");
+  access("write after the clock restarted", 1, PktWrite, 16'h0021, 32'h5710_0001, '0, NodeOk, '0,
+         1'b1, h);
+  local_read(2, 16'h8008, value);
+  check(!value[5] && !value[4], $sformatf("NODE_STATUS %08h after the clock restarted", value));
+
+  // A write queued behind the stopped one reaches the bridge with the clock
+  // stopped and ends with INST_RESET
+  set_local(16'h8003, 32'd200);
+  h = req_hdr(0, PktWrite, 16'h0011, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  other = req_hdr(1, PktWrite, 16'h0022, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  ahead = drive_q.size();
+  mark  = observed.size();
+  send_logged(h, 32'h5700_0011, '0);
+  send_logged(other, 32'h5710_0022, '0);
+  wait_cycles(ahead + 16 + 20);
+  check(!inst_req && (inst_accesses == accesses + 1), "second write raised before its clock stopped");
+  inst_clock(1'b0);
+  expect_answer("queued write: first answer", other, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_answer(h, mark, 1'b1, 200 + 64 + 32 + 64, o, found);
+  check(found && (o.plain[62:59] == NodeBridgeTmo), "second stopped write: no BRIDGE_TIMEOUT");
+  expect_answer("queued write", other, mark, 1'b1, NodeInstReset, 1'b0, '0, 1'b1, o);
+  wait_cycles(200);
+  @(negedge clk);
+  inst_clock(1'b1);
+  wait_cycles(300);
+  check(inst_accesses == accesses + 1, "instrument access after the clock restarted again");
   finish_checks(1'b1);
 endtask
 
