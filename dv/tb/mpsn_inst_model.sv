@@ -145,6 +145,11 @@ module mpsn_inst_model #(
   // Access handshake
   // ===========================================================================
 
+  // Request level, for tests that stop the clock on a raised access
+  always @(req_i) begin
+    inst_req_high[Ring][Node] = req_i;
+  end
+
   always @(posedge clk_i) begin
     inst_access_t entry;
 

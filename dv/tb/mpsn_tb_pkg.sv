@@ -92,6 +92,7 @@ package mpsn_tb_pkg;
   bit inst_rst_hold  [NumRings][MaxNodes];
   bit inst_clk_stop  [NumRings][MaxNodes];
   int inst_ack_delay [NumRings][MaxNodes];
+  bit inst_req_high  [NumRings][MaxNodes];
   int inst_ack_max;
   bit hw_count_run;
 

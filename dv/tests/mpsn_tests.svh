@@ -29,6 +29,24 @@ task automatic wait_cycles(int count);
   repeat (count) @(posedge clk);
 endtask
 
+// Holds an access on the instrument port of node r.n: the caller sets the
+// node's acknowledge delay to HeldAckDelay, and the clock stops once the
+// access is raised. The node answers nothing for it until the clock runs
+// again, and it completes that many instrument cycles later.
+localparam int HeldAckDelay = 400;
+
+task automatic stop_when_raised(int r, int n, int limit = 20000);
+  longint unsigned start;
+  start = cycle;
+  while (!inst_req_high[r][n] && (cycle - start <= limit)) begin
+    @(posedge clk);
+  end
+  if (!inst_req_high[r][n]) begin
+    tb_error($sformatf("no access raised at node %0d.%0d within %0d cycles", r, n, limit));
+  end
+  inst_clk_stop[r][n] = 1'b1;
+endtask
+
 task automatic wait_rings_sync(int limit, bit [3:0] rings = 4'hF);
   logic [31:0]     status;
   bit              all_sync;
@@ -1027,11 +1045,13 @@ task automatic test_bcast_silent();
   env.wait_done(t);
   env.csr_expect(RegBcastMap + 24, 32'((64'h1 << ring_nodes[3]) - 1));
 
-  inst_clk_stop[3][2] = 1'b1;
+  // Member 2 holds the write on its stopped instrument clock
+  inst_ack_delay[3][2] = HeldAckDelay;
   t = env.make(OpBroadcast, 3, 5, 16'(InstScratch) + 16'h61, unique_data());
   t.ack_expected = ring_nodes[3];
   t.allowed      = 1 << CplPartial;
   env.issue(t);
+  stop_when_raised(3, 2);
   env.wait_done(t);
   if (t.done && t.cpl_data != 32'(ring_nodes[3] - 1)) begin
     tb_error($sformatf("broadcast with a silent member counted %0d acknowledgements",
@@ -1040,6 +1060,7 @@ task automatic test_bcast_silent();
   env.csr_expect(RegBcastMap + 24, 32'((64'h1 << ring_nodes[3]) - 1) & ~32'h4);
   inst_clk_stop[3][2] = 1'b0;
   wait_cycles(4000);
+  inst_ack_delay[3][2] = -1;
   for (int n = 0; n < ring_nodes[3]; n++) begin
     if (n != 2) begin
       env.read(3, n, 16'(InstScratch) + 16'h61);
@@ -1058,16 +1079,17 @@ task automatic test_stall();
   env.model.clean = 1'b0;
   env.csr_write(RegAttempt, 32'd1500);
 
-  // Stopped instrument clock: no write is applied that the completion denies
+  // Stopped instrument clock: no write is applied that the completion denies,
+  // and writes that arrive once the node has seen the stop are refused
   inst_clk_stop[0][2] = 1'b1;
   t = env.make(OpWrite, 0, 2, 16'(InstScratch) + 16'h5, unique_data());
-  t.allowed = (1 << CplTimeout) | (1 << CplBridgeTmo) | (1 << CplBusy);
+  t.allowed = (1 << CplTimeout) | (1 << CplBridgeTmo) | (1 << CplBusy) | (1 << CplInstReset);
   env.issue(t);
   env.wait_done(t);
-  // FAIL_LIMIT timeouts in a row mark the node failed
   for (int i = 0; i < 4; i++) begin
     env.write(0, 2, 16'(InstScratch) + 16'h6, unique_data(),
-              (1 << CplTimeout) | (1 << CplBridgeTmo) | (1 << CplBusy) | (1 << CplNodeFailed));
+              (1 << CplTimeout) | (1 << CplBridgeTmo) | (1 << CplBusy) | (1 << CplNodeFailed) |
+              (1 << CplInstReset));
   end
   env.drain();
   inst_clk_stop[0][2] = 1'b0;

@@ -250,15 +250,18 @@ task automatic fault_partial();
   env.issue(t);
   env.wait_done(t);
 
-  // Ends at its last deadline
-  inst_clk_stop[3][2] = 1'b1;
+  // Ends at its last deadline, member 2 holding the write on its stopped
+  // instrument clock
+  inst_ack_delay[3][2] = HeldAckDelay;
   t = env.make(OpBroadcast, 3, Group, 16'(InstScratch) + 16'h49, unique_data());
   t.ack_expected = ring_nodes[3];
   t.allowed      = 1 << CplPartial;
   env.issue(t);
+  stop_when_raised(3, 2);
   env.wait_done(t);
   inst_clk_stop[3][2] = 1'b0;
   wait_cycles(4000);
+  inst_ack_delay[3][2] = -1;
   env.model.make_loose(3, 2);
   fault_check("broadcast with a silent member");
 
@@ -487,12 +490,12 @@ task automatic test_tap_ticket_wrap();
   env.csr_write(RegAttempt, 32'hFF_FFFF);
   env.csr_write(RegRetry, 32'd3);
 
-  inst_clk_stop[StuckRing][StuckNode] = 1'b1;
-  wait_cycles(200);
+  inst_ack_delay[StuckRing][StuckNode] = HeldAckDelay;
   stuck = tap_make(OpWrite, StuckRing, StuckNode, 16'(InstScratch) + 16'h60, unique_data());
-  stuck.allowed = 1 << CplBridgeTmo;
+  stuck.allowed = CodeOk;
   env.tap_issue(stuck);
   wait_host_request(HostTapId, StuckRing, StuckNode, int'(PktWrite), stuck.push_at, 20000, found);
+  stop_when_raised(StuckRing, StuckNode);
   tb_note($sformatf("TAP request on ticket %0d held by the stopped clock of node %0d.%0d",
                     stuck.ticket, StuckRing, StuckNode));
 
@@ -544,6 +547,7 @@ task automatic test_tap_ticket_wrap();
   inst_clk_stop[StuckRing][StuckNode] = 1'b0;
   env.tap_wait_done(stuck);
   env.tap_drain();
+  inst_ack_delay[StuckRing][StuckNode] = -1;
 
   tb_note($sformatf("request %0d met the outstanding ticket, refused %0d times; held request ended %s",
                     wrap_index, wrap_refused, code_name(stuck.code)));

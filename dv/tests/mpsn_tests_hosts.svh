@@ -247,27 +247,33 @@ task automatic latency_poll_timeout(int host, int n);
   expect_code($sformatf("%s poll that never matches", host_name(host)), t, CplPollTimeout);
 endtask
 
-// A member with its instrument clock stopped answers nothing, so the
-// broadcast ends at its last deadline. A member in instrument reset answers
-// INST_RESET, which ends it at once.
+// A member that holds the write on its stopped instrument clock answers
+// nothing, so the broadcast ends at its last deadline. A member in
+// instrument reset answers INST_RESET, which ends it at once.
 task automatic latency_partial(int host, int silent, bit in_reset);
   localparam int Group = 6;
   mpsn_txn t;
   if (in_reset) begin
     inst_rst_hold[3][silent] = 1'b1;
   end else begin
-    inst_clk_stop[3][silent] = 1'b1;
+    inst_ack_delay[3][silent] = HeldAckDelay;
   end
   wait_cycles(200);
   t = env.make(OpBroadcast, 3, Group, 16'(InstScratch) + 16'hA6, unique_data());
   t.ack_expected = ring_nodes[3];
   t.allowed      = 1 << CplPartial;
-  host_do(host, t);
+  fork
+    host_do(host, t);
+    if (!in_reset) begin
+      stop_when_raised(3, silent);
+    end
+  join
   inst_rst_hold[3][silent] = 1'b0;
   inst_clk_stop[3][silent] = 1'b0;
   expect_code($sformatf("%s broadcast with member %0d %s", host_name(host), silent,
                         in_reset ? "in instrument reset" : "stopped"), t, CplPartial);
   wait_cycles(4000);
+  inst_ack_delay[3][silent] = -1;
   env.model.make_loose(3, silent);
   env.model.loose[3][silent] = 1'b0;
 endtask

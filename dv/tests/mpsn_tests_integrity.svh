@@ -477,13 +477,18 @@ task automatic test_latency_codes();
   env.wait_done(t);
   inst_ack_delay[3][2] = -1;
 
-  // Stopped instrument clock, then FAIL_LIMIT timeouts in a row
-  inst_clk_stop[0][2] = 1'b1;
-  for (int i = 0; i < 5; i++) begin
+  // A write held on a stopped instrument clock, then FAIL_LIMIT timeouts in
+  // a row
+  inst_ack_delay[0][2] = HeldAckDelay;
+  env.write(0, 2, 16'(InstScratch), unique_data(), not_ok);
+  stop_when_raised(0, 2);
+  for (int i = 1; i < 5; i++) begin
     env.write(0, 2, 16'(InstScratch) + 16'(i), unique_data(), not_ok);
   end
   env.drain();
   inst_clk_stop[0][2] = 1'b0;
+  wait_cycles(2000);
+  inst_ack_delay[0][2] = -1;
 
   // Compare-and-write against a register the instrument updates: CONFLICT
   hw_count_run = 1'b1;
