@@ -269,9 +269,9 @@ Node datapath and bridge
 The ring datapath hands queued accesses to the bridge and receives their
 results with the interface below.
 
-==============  ====  ================  ============================================
+==============  ====  ================  ======================================================
 Signal          Dir   Type              Meaning
-==============  ====  ================  ============================================
+==============  ====  ================  ======================================================
 ``req_valid``   n->b  logic             an access is offered
 ``req``         n->b  ``bridge_req_t``  op, instrument address, ``word0``, ``word1``
 ``req_ready``   b->n  logic             taken
@@ -279,8 +279,8 @@ Signal          Dir   Type              Meaning
 ``rsp``         b->n  ``bridge_rsp_t``  code, side-effect flag, data
 ``timeout``     n->b  logic[16]         bridge timeout in core cycles
 ``stalled``     b->n  logic             an abort is raised and not confirmed
-``inst_reset``  b->n  logic             the instrument domain is in reset
-==============  ====  ================  ============================================
+``inst_reset``  b->n  logic             the instrument domain is in reset or its clock stopped
+==============  ====  ================  ======================================================
 
 The bridge takes one access at a time. Its response code is ``OK``,
 ``CAS_MISMATCH``, ``BRIDGE_TIMEOUT`` or ``INST_RESET``. It is built from the
@@ -296,6 +296,24 @@ and a result reaches the ring side four to five core cycles after
 ``inst_ack_i``. The design relies on reset skew below one clock cycle and on
 a maximum delay of one core cycle on the request and result words, which
 the constraints must state.
+
+The instrument side also sends a toggle that changes at every instrument
+edge, and its request flop itself. The ring side counts the core cycles
+since the toggle last moved and takes the clock as stopped at 48. A
+synchronizer cannot cancel a request that sits in the crossing of a stopped
+clock, because its stages keep their old value until the clock runs and the
+request could be raised on the first edge. When the timeout meets a stopped
+clock, the ring side therefore sets a hold that clears a reset synchronizer
+of the instrument clock asynchronously, and the instrument side raises
+nothing while that synchronizer is low. Only the request flop reads the
+hold, and the raise moves that flop alone, so a hold that meets an edge
+leaves no two flops in disagreement. The ring side waits eight cycles after
+the hold, long enough for a raise that beat it to show, and then answers
+``BRIDGE_TIMEOUT`` unless it has seen the request flop rise since the
+hand-over. A rise counts only after the hand-over, because a request raised
+before a ring-side reset can still be on the port. The hold stays set until
+the instrument side has answered the abort, which it does without a raise
+once its clock runs.
 
 Delineator
 ==========

@@ -188,7 +188,7 @@ Code  Name                Meaning
 2     ``BUSY``            host's queue entry holds another sequence number, not applied
 3     ``STALLED``         bridge stalled on an unconfirmed abort, not applied
 4     ``BRIDGE_TIMEOUT``  instrument clock did not answer, not applied
-5     ``INST_RESET``      instrument domain in reset, not applied
+5     ``INST_RESET``      instrument domain in reset or its clock stopped, not applied
 6     ``NO_RECORD``       retry without a record, not applied
 7     ``BAD_REG``         node-local register missing or read-only, not applied
 ====  ==================  =============================================================
@@ -572,7 +572,7 @@ Address   Name                    Access  Reset                                 
 0x8005    ``HEC_ERRORS``          RO      0                                              [15:0] bad headers at the locked phase, saturating
 0x8006    ``CRC_ERRORS``          RO      0                                              [15:0] own requests with bad CRC-16, saturating
 0x8007    ``INSERT_DROPS``        RO      0                                              [15:0] responses dropped by the insertion limit
-0x8008    ``NODE_STATUS``         RO      0                                              [1:0] delineation state, [4] stalled, [5] instrument in reset, [10:8] busy queue entries
+0x8008    ``NODE_STATUS``         RO      0                                              [1:0] delineation state, [4] stalled, [5] instrument in reset or clock stopped, [10:8] busy queue entries
 0x8010+h  ``RECORD[h]``           RO      0                                              [8] valid, [7] done, [6:0] sequence number
 0x8014+h  ``BCAST_RECORD[h]`` RO  0       [8] valid, [7] applied, [6:0] sequence number
 ========  ======================  ======  =============================================  ========================================================================================
@@ -593,9 +593,9 @@ priority over an access it has not yet raised on ``inst_req_o``, and an access
 already raised completes normally. The queued request then ends with
 ``BRIDGE_TIMEOUT`` when the abort was confirmed before the access was raised,
 and with the access's own result otherwise, so ``BRIDGE_TIMEOUT`` always
-means not applied. Until that outcome has crossed back the bridge is stalled.
-A retry of the stalled request is answered PENDING by rule 2, never
-``STALLED``.
+means not applied. Until that outcome has crossed back, or the ring side has
+ended the access itself on a stopped clock, the bridge is stalled. A retry of
+the stalled request is answered PENDING by rule 2, never ``STALLED``.
 
 An access is raised on ``inst_req_o`` four to five instrument cycles after
 the hand-over, and its result reaches the ring side four to five core cycles
@@ -603,14 +603,54 @@ after the acknowledge. Once the read of a compare-and-write is raised, its
 write follows even when an abort arrives. ``BRIDGE_TIMEOUT`` and
 ``INST_RESET`` carry zero data and no side-effect flag. The node reports the
 instrument domain in reset (rule 7 and ``NODE_STATUS[5]``) whenever the
-crossing is down, which includes about 20 core cycles after a ring-side
-reset and the whole time the instrument clock is stopped after one. The
-ring side sees an instrument reset or a stopped clock within 64 core cycles.
+crossing is down or the instrument clock is stopped. The crossing is down
+for about 20 core cycles after a ring-side reset, and for as long as the
+instrument clock stays stopped after one. The ring side sees an instrument
+reset or a stopped clock within 64 core cycles.
 A request handed over before a ring-side reset can still be raised, at most
 once, on the first two instrument edges after that reset, and its result is
 dropped. The instrument registers are expected to be reset by
 ``inst_rst_ni``, so an access caught by an instrument reset is either not
 applied or cleared with the register.
+
+Stopped instrument clock
+------------------------
+
+The ring side takes the instrument clock as stopped when it has seen no
+rising edge of ``inst_clk_i`` for 48 core cycles, so it reports the stop
+within 64 core cycles of the last edge, and a clock of 10 MHz or more is
+never taken as stopped. It stops reporting it within 64 core cycles of the
+first edge after the stop. While the clock is stopped no access is handed
+over, and a queued access that reaches the bridge ends with ``INST_RESET``.
+
+When the bridge timeout of an access meets a stopped clock, the ring side
+holds the instrument side from raising it. The hold acts without an
+instrument edge and is released on the instrument clock, so an access still
+in the crossing when the clock stopped cannot be raised after the ring side
+has answered. Unless the access was seen raised after its hand-over, the
+ring side then ends it with ``BRIDGE_TIMEOUT`` with the clock still stopped.
+The bridge takes no further access until the instrument side has dropped
+the request, which it does in a few instrument cycles once its clock runs.
+The outcome for an access handed over before the clock stopped is listed
+below.
+
+===============================  ==============================================================
+Access when the clock stopped    Outcome
+===============================  ==============================================================
+handed over, not yet raised      ends with ``BRIDGE_TIMEOUT`` within 64 core cycles of the later
+                                 of the timeout and the last instrument edge, and is never
+                                 raised afterwards
+raised, not acknowledged         held on ``inst_req_o`` with the bridge stalled from the timeout
+                                 and its retries answered PENDING, then completes once with its
+                                 own result when the clock runs again
+acknowledged                     ends with its own result, with the clock still stopped
+===============================  ==============================================================
+
+An access whose clock runs again before the timeout goes on as if it had
+not stopped. One whose clock runs again between the timeout and the ring
+side's own answer ends as with a running clock, with its own result if it
+was raised first and with ``BRIDGE_TIMEOUT`` otherwise, and one whose clock
+runs again later has already ended. In each case it is answered once.
 
 Controller Behaviour
 ====================

@@ -41,11 +41,13 @@ Testbench               Tests                        Coverage
                                                      a latency check on the completions of all three hosts, and wrapper tops
                                                      of the three reduced builds
 ``dv/unit/node``        ``node_*``                   the node against its own transaction model, every decision rule, records,
-                                                     insertion and drain, broadcast, delineation, bridge timeout, resets,
-                                                     counters at saturation
+                                                     insertion and drain, broadcast, delineation, bridge timeout, stopped
+                                                     instrument clock, resets, counters at saturation
 ``dv/unit/ring``        ``ring_*``                   the ring controller with behavioural nodes, every operation, errors,
                                                      late and unserved answers, fail-fast, reset, throughput on 64 nodes
-``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets
+``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets,
+                                                     the clock stopped at each step of the crossing and restarted around the
+                                                     timeout, and a 10 MHz instrument clock
 ``dv/unit/txrx``        ``txrx_*``                   transmitter to receiver through a corrupting ring, recovery manager
 ``dv/unit/delin``       ``delin_*``                  delineation from HUNT, garbage, slips, lock moves and non-default ALPHA, DELTA
 ``dv/unit/apb``         ``apb_*``                    APB decode, descriptors, completion FIFO and reservation, CSR block
@@ -826,6 +828,15 @@ verification documents, section Known Issues.
        blocks are left out because every point they hit was hit by the tests
        that stay, which saves those builds. Every left-out test runs in
        ``make test``.
+   * - Raise hold on a stopped instrument clock
+     - The ring side waits eight core cycles after the hold before it ends
+       an access itself. The wait covers the hold's path, a raise that beat
+       the hold and the synchronizer of the raised flag, and it rests on
+       that reasoning. In the simulator the hold acts at once and a raise
+       shows within two cycles, so ``bridge_clock_stop`` passed with a wait
+       of one cycle as well, in a run of a changed copy made as a probe.
+       A hold that meets an instrument edge can leave the request flop
+       metastable for part of a cycle, which no simulation shows.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet
