@@ -16,9 +16,13 @@ create_clock -name inst_clk -period 8888 [get_ports inst_clk_i]
 # The two clocks meet only in the bridge, and every path between them is a
 # crossing word or flag. The request and result words must settle within one
 # core cycle, before the far side sees their toggle, and so must each flag
-# before the second stage of its synchronizer. The limit leaves out the clock
-# trees, since the clocks have no phase to each other. Hold is not checked
-# across, because each word is held until its toggle has been seen.
+# before the second stage of its synchronizer. The raise hold ends at the
+# clear of a reset synchronizer of the instrument clock, and the ring side
+# waits a fixed number of core cycles after setting it, of which the first is
+# for the hold to arrive. The limit leaves out the clock trees, since the
+# clocks have no phase to each other. Hold and removal are not checked
+# across, because each word is held until its toggle has been seen and the
+# raise hold is released through its synchronizer.
 set core_cycle 2222
 
 set_max_delay $core_cycle -ignore_clock_latency -from [get_clocks clk] -to [get_clocks inst_clk]
