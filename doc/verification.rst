@@ -41,11 +41,14 @@ Testbench               Tests                        Coverage
                                                      a latency check on the completions of all three hosts, and wrapper tops
                                                      of the three reduced builds
 ``dv/unit/node``        ``node_*``                   the node against its own transaction model, every decision rule, records,
-                                                     insertion and drain, broadcast, delineation, bridge timeout, resets,
-                                                     counters at saturation, writes cut by a transmitter reset
+                                                      insertion and drain, broadcast, delineation, bridge timeout, stopped
+                                                      instrument clock, resets, counters at saturation, writes cut by a
+                                                      transmitter reset
 ``dv/unit/ring``        ``ring_*``                   the ring controller with behavioural nodes, every operation, errors,
                                                      late and unserved answers, fail-fast, reset, throughput on 64 nodes
-``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets
+``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets,
+                                                     the clock stopped at each step of the crossing and restarted around the
+                                                     timeout, and a 10 MHz instrument clock
 ``dv/unit/txrx``        ``txrx_*``                   transmitter to receiver through a corrupting ring, recovery manager
 ``dv/unit/delin``       ``delin_*``                  delineation from HUNT, garbage, slips, lock moves and non-default ALPHA, DELTA
 ``dv/unit/apb``         ``apb_*``                    APB decode, descriptors, completion FIFO and reservation, CSR block
@@ -836,6 +839,15 @@ verification documents, section Known Issues.
        with such a broadcast. ``ring_bcast_wait_1`` and
        ``ring_bcast_wait_fail0`` check the completion, the sync phases on
        the wire and the failed mark.
+   * - Raise hold on a stopped instrument clock
+     - The ring side waits eight core cycles after the hold before it ends
+       an access itself. The wait covers the hold's path, a raise that beat
+       the hold and the synchronizer of the raised flag, and it rests on
+       that reasoning. In the simulator the hold acts at once and a raise
+       shows within two cycles, so ``bridge_clock_stop`` passed with a wait
+       of one cycle as well, in a run of a changed copy made as a probe.
+       A hold that meets an instrument edge can leave the request flop
+       metastable for part of a cycle, which no simulation shows.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet
