@@ -41,9 +41,9 @@ Testbench               Tests                        Coverage
                                                      a latency check on the completions of all three hosts, and wrapper tops
                                                      of the three reduced builds
 ``dv/unit/node``        ``node_*``                   the node against its own transaction model, every decision rule, records,
-                                                      insertion and drain, broadcast, delineation, bridge timeout, stopped
-                                                      instrument clock, resets, counters at saturation, writes cut by a
-                                                      transmitter reset
+                                                     insertion and drain, broadcast, delineation, bridge timeout, stopped
+                                                     instrument clock, resets, counters at saturation, writes cut by a
+                                                     transmitter reset
 ``dv/unit/ring``        ``ring_*``                   the ring controller with behavioural nodes, every operation, errors,
                                                      late and unserved answers, fail-fast, reset, throughput on 64 nodes
 ``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets,
