@@ -131,6 +131,10 @@ Tests                                     Check
 ``wlock_unlock_on_fault``                 FAULT ADC, FAULT RAIL at an update end and FAULT RAIL at the next
                                           update start, each from LOCKED with UNLOCKED and one lock loss;
                                           HOLD, ``hold_i``, MANUAL and DISABLE from LOCKED with neither
+``wlock_lock_then_rail``                  LOCKED entered at an update end whose next update start finds the
+                                          window empty, after A was raised from 32 to 400 at a lock run one
+                                          short of ``LOCK_COUNT``, with the event register and the lock
+                                          losses predicted by the model
 ``wlock_dac_ready_latency``               a code offered in the cycle after ``pready_o`` of its command from
                                           an idle port, and five codes behind a stall (one on the port, one
                                           in the second register, three in the table) transferred in five
@@ -308,9 +312,10 @@ reason.
      - An update end that enters LOCKED and whose next update start finds
        the window empty leaves LOCKED in the operation that entered it.
        The model counts this as a loss of lock (UNLOCKED and one lock
-       loss), reading the Loss of Lock section of the specification as
-       covering every exit from LOCKED. No test reaches this case, so the
-       RTL's answer to it has not been compared.
+       loss), as the Loss of Lock section of the specification gives for
+       every exit from LOCKED. ``wlock_lock_then_rail`` reaches the case,
+       and the RTL answers it with LOCKED and FAULT alone (event register
+       0x9, no lock loss), so the test fails until the RTL counts the loss.
    * - Synthesis margin
      - ``make synth-mpsn_wlock`` meets the clock by +57.6 ps in three equal
        runs, on a servo path from the registered Ki operand into the

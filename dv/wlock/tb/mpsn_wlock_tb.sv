@@ -284,6 +284,7 @@ module mpsn_wlock_tb #(
       "sweep_two_peaks":     test_sweep_two_peaks();
       "false_lock_jump":     test_false_lock_jump();
       "unlock_on_fault":     test_unlock_on_fault();
+      "lock_then_rail":      test_lock_then_rail();
       "dac_ready_latency":   test_dac_ready_latency();
       default:           fail($sformatf("unknown test %s", name));
     endcase

@@ -506,6 +506,103 @@ task automatic test_unlock_on_fault();
 endtask
 
 // =============================================================================
+// lock_then_rail: LOCKED entered at an update end whose next update start
+// finds the window empty, a loss of lock in that one operation
+// =============================================================================
+
+localparam int RailChannel    = 1;
+localparam int RailSlotCycles = 100;
+localparam int RailLockCount  = 3;
+localparam int RailHalfWindow = 300;
+localparam int RailAmplitude  = 400;
+
+task automatic test_lock_then_rail();
+  int               c;
+  int               run;
+  int               losses;
+  int               reacqs;
+  int               center;
+  longint           start;
+  longint           limit;
+  longint           rises;
+  logic [DataW-1:0] dither;
+  logic [DataW-1:0] data;
+  logic [3:0]       events;
+  state_view_t      view;
+
+  if (NumChannels < 3) begin
+    fail("the lock_then_rail test needs three channels");
+    return;
+  end
+  c      = RailChannel;
+  center = 20000;
+  plan_only(c, c, real'(center), 0.0);
+
+  // Long slots leave time to poll between the updates of two samples
+  start_run(RailSlotCycles);
+
+  // Profile 0: A 32, B 0, K 1, N 1 and LOCK_COUNT 3
+  dither = {mirror_profile[0][RegDither][31:28], 12'h000, 16'd32};
+  set_profile_reg(0, RegDither, dither);
+  set_profile_reg(0, RegLock, {8'h00, 8'(RailLockCount), mirror_profile[0][RegLock][15:0]});
+  chan_profile[c] = 0;
+  acquire(c, c, 128, 1'b0);
+  write_reg(window_addr(c, WinWindow),
+            {16'(center + RailHalfWindow), 16'(center - RailHalfWindow)});
+  read_counts(c, losses, reacqs);
+  rises = locked_rise_cycle[c];
+
+  // Lock run one short of LOCK_COUNT in LOCKING
+  limit = 60 * frame_cycles();
+  start = cycle;
+  forever begin
+    read_reg(window_addr(c, WinPhase), data);
+    run = int'(data[23:16]);
+    read_state(c, view);
+    if (view.mode == ModeLocking && run == RailLockCount - 1) begin
+      break;
+    end
+    if (view.mode inside {ModeLocked, ModeFault} || locked_rise_cycle[c] != rises) begin
+      fail($sformatf("lock then rail: channel %0d reached %s before a lock run of %0d was read, case not reached",
+                     c, mode_name(view.mode), RailLockCount - 1));
+      return;
+    end
+    if (cycle - start > limit) begin
+      fail($sformatf("lock then rail: channel %0d in %s with lock run %0d after %0d cycles",
+                     c, mode_name(view.mode), run, limit));
+      return;
+    end
+  end
+
+  // A 400 empties the 600-code window from the next update start
+  clear_events(c);
+  set_profile_reg(0, RegDither, {dither[31:16], 16'(RailAmplitude)});
+  read_reg(window_addr(c, WinPhase), data);
+  read_state(c, view);
+  if (view.mode != ModeLocking || int'(data[23:16]) != RailLockCount - 1) begin
+    fail($sformatf("lock then rail: channel %0d in %s with lock run %0d after the DITHER write, case not reached",
+                   c, mode_name(view.mode), data[23:16]));
+    return;
+  end
+
+  wait_mode(c, ModeFault, 8 * frame_cycles(), "lock then rail");
+  if (locked_rise_cycle[c] != rises) begin
+    fail("lock then rail: locked_o rose, so LOCKED lasted past its own operation, case not reached");
+  end
+  read_events(c, events);
+  if (!events[0]) begin
+    fail($sformatf("lock then rail: events %04b without LOCKED, the lock run did not reach LOCK_COUNT, case not reached",
+                   events));
+  end
+  expect_fault(c, FaultRail, CauseNone, "lock then rail");
+  expect_events(c, 4'b1011, "lock then rail");
+  expect_counts(c, losses + 1, reacqs, "lock then rail");
+  set_profile_reg(0, RegDither, dither);
+  summary($sformatf("lock_then_rail: FAULT RAIL in the operation that entered LOCKED, events %04b",
+                    events));
+endtask
+
+// =============================================================================
 // dac_ready_latency: back-to-back transfers, none lost, doubled or reordered
 // =============================================================================
 
