@@ -171,6 +171,10 @@ package mpsn_ref_pkg;
     bit          unknown    [NumRings][MaxNodes][int];
     bit          all_unknown [NumRings][MaxNodes];
 
+    // Instrument side down as the ring side sees it, in reset or with its
+    // clock stopped for 64 core cycles, set by the test that stops it
+    bit          inst_down  [NumRings][MaxNodes];
+
     // Counters and switches set by tests
     bit          clean;
     bit          probes_used;
@@ -190,8 +194,9 @@ package mpsn_ref_pkg;
       for (int r = 0; r < NumRings; r++) begin
         for (int n = 0; n < MaxNodes; n++) begin
           reset_node_regs(r, n);
-          cursor[r][n] = 0;
-          loose[r][n]  = 1'b0;
+          cursor[r][n]    = 0;
+          loose[r][n]     = 1'b0;
+          inst_down[r][n] = 1'b0;
         end
       end
       clean       = 1'b1;
@@ -496,6 +501,9 @@ package mpsn_ref_pkg;
       if (t.code != CplOk) begin
         return "";
       end
+      if (inst_down[r][n]) begin
+        return "completed OK while the instrument side is down, INST_RESET expected";
+      end
       if (!next_access(r, n, t.op == OpWrite, t.addr[14:0], a)) begin
         return "completed OK but the instrument saw no access";
       end
@@ -677,7 +685,7 @@ package mpsn_ref_pkg;
         16'h8003: begin want = bridge_tmo[r][n]; writable = 1'b1; end
         16'h8004: begin want = insert_lim[r][n]; writable = 1'b1; end
         16'h8005, 16'h8006, 16'h8007: known = clean;
-        16'h8008: begin want = 32'h2; known = clean; end
+        16'h8008: begin want = {26'h0, inst_down[r][n], 5'h2}; known = clean; end
         16'h8010: known = 1'b0;
         16'h8011, 16'h8012: known = clean && !probes_used && !other_hosts;
         16'h8014: known = 1'b0;
@@ -702,6 +710,9 @@ package mpsn_ref_pkg;
       end
       if (a == 16'h8010 && !t.cpl_data[8]) begin
         return "RECORD[0] not valid after a request of host 0";
+      end
+      if (a == 16'h8008 && inst_down[r][n] && !t.cpl_data[5]) begin
+        return $sformatf("NODE_STATUS %08h with the instrument side down", t.cpl_data);
       end
       if (known && t.cpl_data != want) begin
         return $sformatf("node-local %04h read %08h, model %08h", a, t.cpl_data, want);
