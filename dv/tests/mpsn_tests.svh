@@ -1844,11 +1844,16 @@ endfunction
 task automatic core_reset_pulse(int length, output longint unsigned release_at);
   core_rst_hold = 1'b1;
   wait_cycles(length);
+  core_reset_release();
+  release_at = cycle;
+endtask
+
+// Release of a core reset that dropped the requests held in the controller
+task automatic core_reset_release();
   forget_held();
   env.model.reset_controller();
   env.desc_last.delete();
   core_rst_hold     = 1'b0;
-  release_at        = cycle;
   env.apb.reset_end = cycle;
   env.reset_bcast_tracking(cycle);
 endtask
@@ -3008,6 +3013,7 @@ endtask
 `include "mpsn_tests_release.svh"
 `include "mpsn_tests_gaps.svh"
 `include "mpsn_tests_hosts.svh"
+`include "mpsn_tests_outages.svh"
 
 // =============================================================================
 // Test selection
@@ -3048,12 +3054,15 @@ task automatic run_test(string name);
       bit found_release;
       bit found_gaps;
       bit found_hosts;
+      bit found_outages;
       run_test_integrity(name, found_integrity);
       run_test_faultlog(name, found_faultlog);
       run_test_release(name, found_release);
       run_test_gaps(name, found_gaps);
       run_test_hosts(name, found_hosts);
-      if (!found_integrity && !found_faultlog && !found_release && !found_gaps && !found_hosts) begin
+      run_test_outages(name, found_outages);
+      if (!found_integrity && !found_faultlog && !found_release && !found_gaps && !found_hosts
+          && !found_outages) begin
         tb_error($sformatf("unknown test %s", name));
       end
     end
