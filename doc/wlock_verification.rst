@@ -143,6 +143,10 @@ Tests                                     Check
                                           the model's, and the test fails unless each register was read in
                                           or just before the first cycle that shows a count, and a clearing
                                           write came within a cycle of the one that counts
+``wlock_lock_then_rail``                  LOCKED entered at an update end whose next update start finds the
+                                          window empty, after A was raised from 32 to 400 at a lock run one
+                                          short of ``LOCK_COUNT``, with the event register and the lock
+                                          losses predicted by the model
 ``wlock_dac_ready_latency``               a code offered in the cycle after ``pready_o`` of its command from
                                           an idle port, and five codes behind a stall (one on the port, one
                                           in the second register, three in the table) transferred in five
