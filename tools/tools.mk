@@ -129,11 +129,12 @@ pnr_flow_opts = DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) WORK_HOME=$(3) SYNTH_NETLIST
                 -o $(3)/results/asap7/$(2)/base/1_2_yosys.v -o $(3)/results/asap7/$(2)/base/1_2_yosys.sdc
 pnr_flow_results = $(1)/results/asap7/$(2)/base
 
-# Sign-off figures of a finished layout, by a script of syn/ in the flow's
-# environment. Arguments: design config, top, flow folder, script.
-pnr_signoff_opts = DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) WORK_HOME=$(3) \
+# Sign-off figures of a finished layout at one corner, by a script of syn/
+# in the flow's environment, which then reads that corner's Liberty files
+# alone. Arguments: design config, top, flow folder, script, corner.
+pnr_signoff_opts = DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) WORK_HOME=$(3) CORNERS=$(5) \
                    OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
-                   run RUN_SCRIPT=$(4) RUN_LOG_NAME_STEM=signoff
+                   run RUN_SCRIPT=$(4) RUN_LOG_NAME_STEM=signoff_$(5)
 
 # Equivalence of a routed netlist and its RTL. Arguments: top, folder,
 # netlist, synthesis stages, clock ports, then the source options.
