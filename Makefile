@@ -186,6 +186,10 @@ PNR_CONFIG = $(abspath syn/config.mk)
 PNR_UNITS := mpsn_node mpsn_ring_ctrl mpsn_seq mpsn_csr mpsn_error_log mpsn_tap mpsn_apb_slave \
              mpsn_host_router mpsn_timebase mpsn_wlock mpsn_lsafe mpsn_adcseq
 
+# Each corner of the config is signed off in a reading of its own Liberty
+# files, so that the timing graph holds every group of the fast-corner cells
+PNR_SIGNOFF_CORNERS := WC BC
+
 PNR_LIST_mpsn_node   := rtl/mpsn_node.f
 PNR_SDC_mpsn_node    := syn/mpsn_node.sdc
 PNR_RESETS_mpsn_node := rst_ni inst_rst_ni
@@ -254,10 +258,15 @@ $(PNR_LAYOUT_TARGETS): pnr-layout-%: pnr-synth-%
 	cp $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc
 	$(PNR_FLOW) $(call pnr_flow_opts,$(PNR_CONFIG),$*,$(call pnr_flow,$*),$(PNR_DIR)/$*/synth/$*.v) finish \
 	  > $(call pnr_flow,$*)/flow.log 2>&1 || { tail -20 $(call pnr_flow,$*)/flow.log; exit 1; }
-	$(PNR_FLOW) $(call pnr_signoff_opts,$(PNR_CONFIG),$*,$(call pnr_flow,$*),$(abspath syn/signoff.tcl)) \
-	  > $(call pnr_flow,$*)/signoff.log 2>&1 || { tail -20 $(call pnr_flow,$*)/signoff.log; exit 1; }
+	for corner in $(PNR_SIGNOFF_CORNERS); do \
+	  $(PNR_FLOW) $(call pnr_signoff_opts,$(PNR_CONFIG),$*,$(call pnr_flow,$*),$(abspath syn/signoff.tcl),$$corner) \
+	    > $(call pnr_flow,$*)/signoff_$$corner.log 2>&1 || { tail -20 $(call pnr_flow,$*)/signoff_$$corner.log; exit 1; }; \
+	done
+	cat $(foreach corner,$(PNR_SIGNOFF_CORNERS),$(call pnr_reports,$*)/signoff_$(corner).rpt) \
+	  > $(call pnr_reports,$*)/signoff.rpt
 	cat $(call pnr_reports,$*)/signoff.rpt
-	@grep -Eq '^result +pass$$' $(call pnr_reports,$*)/signoff.rpt || { echo "pnr $*: sign-off failed"; exit 1; }
+	@test $$(grep -Ec '^result_[A-Z]+ +pass$$' $(call pnr_reports,$*)/signoff.rpt) -eq $(words $(PNR_SIGNOFF_CORNERS)) \
+	  || { echo "pnr $*: sign-off failed"; exit 1; }
 
 $(PNR_EQUIV_TARGETS): pnr-equiv-%:
 	$(call pnr_equiv_env,$*) $(PNR_EQUIV) $(call pnr_equiv_opts,$*,$(PNR_DIR)/$*/equiv,$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/synth/stages,$(call pnr_clocks,$*),-f $(call pnr_list,$*) -D MPSN_ASAP7_MACROS)

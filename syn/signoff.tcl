@@ -2,9 +2,13 @@
 # signoff.tcl : Corner slacks, routing and DRC of a finished layout
 # =============================================================================
 
-# Runs in the flow's environment after the finish step, and writes one
-# "key value" line a figure to signoff.rpt. The last line is the result,
-# which is "pass" only when every figure below was read and met.
+# Runs in the flow's environment after the finish step, once a corner, and
+# writes one "key value" line a figure to signoff_CORNER.rpt. CORNERS names
+# the corner, whose Liberty files alone are read, so the timing graph is
+# built from that corner's own cells. The figures that do not depend on a
+# corner are taken in the run of the flow's own corner (CORNER). The last
+# line is the corner's result, which is "pass" only when every figure below
+# was read and met.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -16,7 +20,11 @@ if {![file exists $spef]} {
 }
 read_spef $spef
 
-set report_path $::env(REPORTS_DIR)/signoff.rpt
+set corners $::env(CORNERS)
+set stem [join $corners _]
+set design_wide [expr {$::env(CORNER) in $corners}]
+
+set report_path $::env(REPORTS_DIR)/signoff_$stem.rpt
 set report [open $report_path w]
 set failures {}
 
@@ -31,25 +39,27 @@ proc record {key value} {
 # =============================================================================
 
 set block [ord::get_db_block]
-set cells 0
-set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
-    continue
+if {$design_wide} {
+  set cells 0
+  set area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+      continue
+    }
+    incr cells
+    set area [expr {$area + [$master getWidth] * [$master getHeight]}]
   }
-  incr cells
-  set area [expr {$area + [$master getWidth] * [$master getHeight]}]
+  set dbu [$block getDbUnitsPerMicron]
+  record cells $cells
+  record area_um2 [format "%.1f" [expr {$area / ($dbu * $dbu)}]]
 }
-set dbu [$block getDbUnitsPerMicron]
-record cells $cells
-record area_um2 [format "%.1f" [expr {$area / ($dbu * $dbu)}]]
 
 # =============================================================================
 # Slack per corner
 # =============================================================================
 
-foreach corner $::env(CORNERS) {
+foreach corner $corners {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   record "setup_ps_$corner" [format "%.1f" $setup]
@@ -63,9 +73,9 @@ foreach corner $::env(CORNERS) {
 }
 
 # Worst ends of each corner, with the cells on the data path as levels
-set paths [open $::env(REPORTS_DIR)/signoff_paths.rpt w]
+set paths [open $::env(REPORTS_DIR)/signoff_paths_$stem.rpt w]
 puts $paths [format "%-6s %-5s %9s %6s  %s" corner check slack_ps levels "start -> end"]
-foreach corner $::env(CORNERS) {
+foreach corner $corners {
   foreach check {max min} {
     foreach path_end [find_timing_paths -path_delay $check -corner $corner \
                         -group_path_count 10 -sort_by_slack] {
@@ -93,19 +103,38 @@ foreach corner $::env(CORNERS) {
 close $paths
 
 # =============================================================================
+# XOR2 and XNOR2 timing groups
+# =============================================================================
+
+# The fast-corner file gives each input of these cells an unconditioned group
+# beside the two state-dependent ones that the slow file has. A reading of
+# both corners builds its graph from the slow cells and passes that group over
+# at the fast corner. The groups in this reading's graph are counted.
+set xor_inputs [get_pins -quiet -filter "direction == input" \
+                  -of_objects [get_cells -quiet -filter "ref_name =~ X*OR2*"]]
+set xor_groups 0
+foreach pin $xor_inputs {
+  incr xor_groups [llength [get_timing_edges -from $pin]]
+}
+if {$design_wide} {
+  record xor_inputs [llength $xor_inputs]
+}
+record "xor_groups_$stem" $xor_groups
+
+# =============================================================================
 # Clock crossings
 # =============================================================================
 
 # Every path from one clock to another must end under a delay limit of the
-# SDC. Each such end is listed in signoff_crossings.rpt with its required
+# SDC. Each such end is listed in signoff_crossings_CORNER.rpt with its required
 # time, and the worst slack of each corner is recorded. A block with two
 # clocks and no path between them fails, because its limits then match
 # nothing.
 set clocks [all_clocks]
 if {[llength $clocks] > 1} {
-  set crossings [open $::env(REPORTS_DIR)/signoff_crossings.rpt w]
+  set crossings [open $::env(REPORTS_DIR)/signoff_crossings_$stem.rpt w]
   puts $crossings [format "%-6s %9s %9s %9s  %s" corner slack_ps required arrival "end (from -> to)"]
-  foreach corner $::env(CORNERS) {
+  foreach corner $corners {
     set worst ""
     set ends 0
     foreach from $clocks {
@@ -163,8 +192,8 @@ set port_limits {
   }
 }
 
-if {[dict exists $port_limits $::env(DESIGN_NAME)]} {
-  set slow_corner [lindex $::env(CORNERS) 0]
+if {$design_wide && [dict exists $port_limits $::env(DESIGN_NAME)]} {
+  set slow_corner $::env(CORNER)
   set limit_paths [open $::env(REPORTS_DIR)/signoff_limits.rpt w]
   puts $limit_paths [format "%-10s %-6s %9s %9s  %s" name corner delay_ps limit_ps "start -> end"]
   foreach entry [dict get $port_limits $::env(DESIGN_NAME)] {
@@ -229,34 +258,36 @@ if {[dict exists $port_limits $::env(DESIGN_NAME)]} {
 # Routing
 # =============================================================================
 
-# A signal net with two or more pins and no wire is unrouted
-set unrouted 0
-foreach net [$block getNets] {
-  if {[$net getSigType] in {POWER GROUND}} {
-    continue
+# A signal net with two or more pins and no wire is unrouted, and the
+# router writes one "violation type" line a marker, and an empty file
+if {$design_wide} {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins >= 2 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
   }
-  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins >= 2 && [$net getWire] eq "NULL"} {
-    incr unrouted
+  record unrouted_nets $unrouted
+  if {$unrouted > 0} {
+    lappend failures "unrouted nets"
   }
-}
-record unrouted_nets $unrouted
-if {$unrouted > 0} {
-  lappend failures "unrouted nets"
-}
 
-# The router writes one "violation type" line a marker, and an empty file
-set drc_path $::env(REPORTS_DIR)/5_route_drc.rpt
-if {![file exists $drc_path]} {
-  lappend failures "no router DRC report"
-  record drc_violations missing
-} else {
-  set handle [open $drc_path]
-  set violations [regexp -all -line {violation type} [read $handle]]
-  close $handle
-  record drc_violations $violations
-  if {$violations > 0} {
-    lappend failures "router DRC"
+  set drc_path $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {![file exists $drc_path]} {
+    lappend failures "no router DRC report"
+    record drc_violations missing
+  } else {
+    set handle [open $drc_path]
+    set violations [regexp -all -line {violation type} [read $handle]]
+    close $handle
+    record drc_violations $violations
+    if {$violations > 0} {
+      lappend failures "router DRC"
+    }
   }
 }
 
@@ -265,8 +296,8 @@ if {![file exists $drc_path]} {
 # =============================================================================
 
 if {[llength $failures] == 0} {
-  record result pass
+  record "result_$stem" pass
 } else {
-  record result "fail ([join $failures {, }])"
+  record "result_$stem" "fail ([join $failures {, }])"
 }
 close $report
