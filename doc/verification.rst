@@ -702,7 +702,12 @@ again on the 1.3 RTL (``make test-long TESTS=tb_throughput``, ``make test``
 of the six error tests, ``make model``) and gave the figures of section
 Targets, and every model check passed with every finding reproduced. The CI
 figures come from one run of ``.ci/run`` on a clean checkout with an empty
-HOME, which took 2,495 s on 8 cores with nothing else running.
+HOME, which took 2,495 s on 8 cores with nothing else running. The
+synthesis, layout and netlist figures were measured on the 1.3 RTL, except
+the layouts of the ring controller and of the wavelength-lock controller,
+which were not run again. Each layout of the 1.3 RTL was signed off with
+each corner's Liberty files read alone (Marengo-PSN Layout Sign-off, section
+Corners).
 
 .. list-table::
    :header-rows: 1
@@ -746,19 +751,25 @@ HOME, which took 2,495 s on 8 cores with nothing else running.
      - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
      - ``mpsn_ctrl`` +43.6 ps, one run
-     - not run again
-     - not run again
-     - +26.6 ps, three equal runs
+     - +21.2 ps, one run
+     - +102.9 ps, two equal runs
+     - +26.6 ps, five equal runs
    * - Layout, WC and BC (``make pnr``)
+     - the node and the seven host-side units of the controller routed with
+       no DRC and no negative slack, each proved equal, ``mpsn_csr`` at
+       setup +43.9/+245.1 ps, hold +28.7/+22.7 ps. ``mpsn_ring_ctrl`` keeps
+       its 1.2 figures
      - not run again
-     - not run again
-     - not run again
-     - setup +207.5/+770.5 ps, hold +68.3/+31.8 ps, proved equal
+     - setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, trip path 198.5 ps,
+       proved equal
+     - setup +207.5/+770.2 ps, hold +68.3/+31.8 ps, proved equal
    * - Synthesized netlist from X (``make gl-ctrl``, ``gl-wlock``,
        ``gl-lsafe``, ``gl-adcseq``)
-     - the directed test passes, as does the node test
-       (``make pnr-gl-mpsn_node``)
-     - ``enable_lock`` passes
+     - the directed test passes, 32,119 cycles with every control output
+       known, as do the node tests on the synthesized and the routed node
+       (``make pnr-gl-mpsn_node``, ``pnr-gl-routed-mpsn_node``)
+     - ``enable_lock`` passes, 215,829 cycles with every control output
+       known
      - the directed test passes, 972 cycles with every control output
        known
      - the directed test passes, 11,404 cycles with every control output

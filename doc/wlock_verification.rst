@@ -312,11 +312,11 @@ reason.
        covering every exit from LOCKED. No test reaches this case, so the
        RTL's answer to it has not been compared.
    * - Synthesis margin
-     - ``make synth-mpsn_wlock`` meets the clock by +57.6 ps in three equal
-       runs, on a servo path from the registered Ki operand into the
-       integral term. Synthesis sizes the logic to its own estimate of the
-       layout, and unrelated changes elsewhere in the text have moved this
-       report by tens of picoseconds.
+     - ``make synth-mpsn_wlock`` meets the clock by +21.2 ps on the RTL of
+       release 1.3, on the path from the delayed context into the mode
+       stage's code-valid flag. Synthesis sizes the logic to its own
+       estimate of the layout, and unrelated changes elsewhere in the text
+       have moved this report by tens of picoseconds.
    * - Equivalence without the control rule
      - The routed netlist is proved equal with the checker's check for
        glitches on clocks and resets off, so glitches on the block's

@@ -258,13 +258,13 @@ of this release.
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
-| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +47.1 ps worst setup slack, one run | `make synth-mpsn_ctrl` |
+| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +43.6 ps worst setup slack, two equal runs | `make synth-mpsn_ctrl` |
 | Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,119 cycles checked | `make gl-ctrl` |
 
 The wavelength-lock controller's figures were measured on the RTL of this
-release, each by the make target named beside it. Targets are those of its
-specification, and the closed-loop figures are taken on the testbench's ring
-model with the reset profile.
+release, except the layout, each by the make target named beside it.
+Targets are those of its specification, and the closed-loop figures are
+taken on the testbench's ring model with the reset profile.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -283,8 +283,8 @@ model with the reset profile.
 | Cover points | every point hit or waived with a reason | 129 of 130 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | all proved | 4 unbounded proofs (6 tasks) and 4 cover tasks pass | `make formal` |
 | Mutants | all killed, at most two waived | 15 of 15 killed (M39 to M53) | `make mutants` |
-| Full-size synthesis, slow corner | 2222 ps | +22.3 ps worst setup slack, three equal runs | `make synth-mpsn_wlock` |
-| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +229.5/+347.4 ps, hold +65.1/+15.5 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
+| Full-size synthesis, slow corner | 2222 ps | +21.2 ps worst setup slack, one run | `make synth-mpsn_wlock` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +229.5/+347.4 ps, hold +65.1/+15.5 ps, routed netlist proved equal, on the RTL of release 1.2 | `make pnr-unit-mpsn_wlock` |
 | Synthesized block from unknown state, `enable_lock` | control outputs known from reset, test passes | passed, 215,829 cycles checked, none unknown | `make gl-wlock` |
 
 The safety monitor's figures were measured on the RTL of this release, each
@@ -294,7 +294,7 @@ lasers.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Trip line or interlock to `laser_en_o`, routed, slow corner | at most 1.0 ns, port to port | 211.6 ps (trip), 275.4 ps (interlock) | `make pnr-unit-mpsn_lsafe` |
+| Trip line or interlock to `laser_en_o`, routed, slow corner | at most 1.0 ns, port to port | 198.5 ps (trip), 270.7 ps (interlock) | `make pnr-unit-mpsn_lsafe` |
 | Sub-period trip pulse | latches its cause | a pulse of 0.02 of a period latched | `make test TESTS=lsafe_target_pulse` |
 | Over-limit sample to `laser_en_o` low, counts of one | at most 4 cycles | 4 cycles at worst | `make test TESTS=lsafe_target_sample` |
 | Spread by scope | one cycle after the cause latches, within 5 of a trip line falling | 1 cycle, 5 cycles from the trip, at 16 and 64 lasers | `make test TESTS="lsafe_target_spread lsafe_target_spread_wide"` |
@@ -310,8 +310,8 @@ lasers.
 | Cover points | every point hit or waived with a reason | all 45 hit | `make coverage` |
 | Formal proofs | all proved | 6 unbounded proof tasks and 3 cover tasks pass, at 2 to 4 lasers | `make formal` |
 | Mutants | all killed, at most two waived | 15 of 15 killed (M54 to M68) | `make mutants` |
-| Full-size synthesis, slow corner, `ref_clk_i` 112.5 MHz | 2222 ps | +174.3 ps worst setup slack, three equal runs | `make synth-mpsn_lsafe` |
-| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +156.9/+310.9 ps, hold +57.1/+26.4 ps, routed netlist proved equal | `make pnr-unit-mpsn_lsafe` |
+| Full-size synthesis, slow corner, `ref_clk_i` 112.5 MHz | 2222 ps | +102.9 ps worst setup slack, two equal runs | `make synth-mpsn_lsafe` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, routed netlist proved equal | `make pnr-unit-mpsn_lsafe` |
 | Synthesized block from unknown state, directed test | control outputs known and every `laser_en_o` low after reset, test passes | passed, 972 cycles checked, none unknown | `make gl-lsafe` |
 
 The converter sequencer's figures were measured on the RTL of this release,
@@ -333,8 +333,8 @@ sets other times.
 | Calibration, `AdcW` 16 | every sample equal to the formula | 1,725 responses and 1,473 samples equal to the model and to a second formula, 14 extremes equal, 10 of them clamped; the two formulas agree on 462,276 points, rounding steps and corners among them | `make test TESTS="adcseq_target_calibration adcseq_as05_cal_extremes adcseq_cal_formulas"` |
 | APB wait states | 0 on global registers, at most `NumConv` + 2 on calibration reads | 0, 5 | `make test TESTS=adcseq_target_apb` |
 | System test with the other two blocks | channels LOCKED and lasers ON, only the lasers of a stopped converter fault with NO_SAMPLE | as stated, 1,670 lock requests answered once each | `make test TESTS=adcseq_system` |
-| Full-size synthesis, slow corner | 2222 ps | +26.6 ps worst setup slack, three equal runs | `make synth-mpsn_adcseq` |
-| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +207.5/+770.5 ps, hold +68.3/+31.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_adcseq` |
+| Full-size synthesis, slow corner | 2222 ps | +26.6 ps worst setup slack, five equal runs | `make synth-mpsn_adcseq` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +207.5/+770.2 ps, hold +68.3/+31.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_adcseq` |
 | Line and branch coverage | 90 % | 100.0 % of lines, 100.0 % of branches, 11 points excluded with their reasons | `make coverage` |
 | Cover points | every point hit or waived with a reason | all 82 hit | `make coverage` |
 | Formal proofs | all proved | 9 unbounded proof tasks and 5 cover tasks pass: exactly once through the intake, scan and pipeline, one conversion in flight, no result overwritten, a bounded safety wait, the access rules | `make formal` |
@@ -345,7 +345,8 @@ Layout, equivalence and gate-level results of the node and of the
 controller's units are in `syn/README.rst` (`make pnr`). Every unit routes
 with no DRC violation and no negative slack at either corner, and every
 routed netlist is proved equal to its RTL. The controller is laid out unit
-by unit, not whole.
+by unit, not whole. The ring controller's layout was measured on the RTL of
+release 1.2, and the other units' on that of this release.
 
 ## Known issues
 
@@ -360,8 +361,8 @@ are these:
   LOCKED by the unlock rule and is pulled back by the servo without a new
   sweep, so it is not re-acquired. The specification's Jump target states
   this, and larger jumps re-acquire within `LOSS_COUNT` + 1 updates.
-- The wavelength-lock controller meets the clock in synthesis by +22.3 ps.
-  Its layout keeps +229.5 ps at WC.
+- The wavelength-lock controller meets the clock in synthesis by +21.2 ps.
+  Its layout, on the RTL of release 1.2, keeps +229.5 ps at WC.
 - The routed netlists of the wavelength-lock controller, the safety
   monitor and the converter sequencer are proved equal with the checker's
   check for glitches on clocks and resets off, and the safety monitor's
@@ -376,8 +377,8 @@ are these:
   watches. Its clock tests check the specification's bounds instead, and
   asynchronous edges closer than 15 % of a period to a clock edge are not
   run.
-- The controller is laid out unit by unit, not whole, and of the network
-  only the ring controller was laid out again on this release's RTL.
+- The controller is laid out unit by unit, not whole, and its ring
+  controller was last laid out on the RTL of release 1.2.
 - `make coverage` leaves out tests that add no point and a few long ones,
   each named with its reason in `dv/coverage/left_out.txt`. All of them run
   in `make test`.
