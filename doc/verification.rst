@@ -703,11 +703,9 @@ of the six error tests, ``make model``) and gave the figures of section
 Targets, and every model check passed with every finding reproduced. The CI
 figures come from one run of ``.ci/run`` on a clean checkout with an empty
 HOME, which took 2,495 s on 8 cores with nothing else running. The
-synthesis, layout and netlist figures were measured on the 1.3 RTL, except
-the layouts of the ring controller and of the wavelength-lock controller,
-which were not run again. Each layout of the 1.3 RTL was signed off with
-each corner's Liberty files read alone (Marengo-PSN Layout Sign-off, section
-Corners).
+synthesis, layout and netlist figures were measured on the 1.3 RTL, and each
+layout was signed off with each corner's Liberty files read alone
+(Marengo-PSN Layout Sign-off, section Corners).
 
 .. list-table::
    :header-rows: 1
@@ -750,16 +748,15 @@ Corners).
      - 15 of 15 killed
      - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
-     - ``mpsn_ctrl`` +43.6 ps, one run
-     - +21.2 ps, one run
+     - ``mpsn_ctrl`` +43.6 ps, two equal runs, ``mpsn_node`` +97.6 ps
+     - +21.2 ps, two equal runs
      - +102.9 ps, two equal runs
      - +26.6 ps, five equal runs
    * - Layout, WC and BC (``make pnr``)
-     - the node and the seven host-side units of the controller routed with
-       no DRC and no negative slack, each proved equal, ``mpsn_csr`` at
-       setup +43.9/+245.1 ps, hold +28.7/+22.7 ps. ``mpsn_ring_ctrl`` keeps
-       its 1.2 figures
-     - not run again
+     - every unit routed with no DRC and no negative slack and proved
+       equal, the worst at setup +43.9/+245.1 ps (``mpsn_csr``) and hold
+       +0.0/+0.0 ps (``mpsn_host_router``, ports wired through)
+     - setup +198.9/+327.1 ps, hold +55.6/+11.8 ps, proved equal
      - setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, trip path 198.5 ps,
        proved equal
      - setup +207.5/+770.2 ps, hold +68.3/+31.8 ps, proved equal

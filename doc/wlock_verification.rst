@@ -312,8 +312,8 @@ reason.
        covering every exit from LOCKED. No test reaches this case, so the
        RTL's answer to it has not been compared.
    * - Synthesis margin
-     - ``make synth-mpsn_wlock`` meets the clock by +21.2 ps on the RTL of
-       release 1.3, on the path from the delayed context into the mode
+     - ``make synth-mpsn_wlock`` meets the clock by +21.2 ps in two equal
+       runs on the RTL of release 1.3, on the path from the delayed context into the mode
        stage's code-valid flag. Synthesis sizes the logic to its own
        estimate of the layout, and unrelated changes elsewhere in the text
        have moved this report by tens of picoseconds.

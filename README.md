@@ -262,9 +262,9 @@ of this release.
 | Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,119 cycles checked | `make gl-ctrl` |
 
 The wavelength-lock controller's figures were measured on the RTL of this
-release, except the layout, each by the make target named beside it.
-Targets are those of its specification, and the closed-loop figures are
-taken on the testbench's ring model with the reset profile.
+release, each by the make target named beside it. Targets are those of its
+specification, and the closed-loop figures are taken on the testbench's ring
+model with the reset profile.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -283,8 +283,8 @@ taken on the testbench's ring model with the reset profile.
 | Cover points | every point hit or waived with a reason | 129 of 130 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | all proved | 4 unbounded proofs (6 tasks) and 4 cover tasks pass | `make formal` |
 | Mutants | all killed, at most two waived | 15 of 15 killed (M39 to M53) | `make mutants` |
-| Full-size synthesis, slow corner | 2222 ps | +21.2 ps worst setup slack, one run | `make synth-mpsn_wlock` |
-| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +229.5/+347.4 ps, hold +65.1/+15.5 ps, routed netlist proved equal, on the RTL of release 1.2 | `make pnr-unit-mpsn_wlock` |
+| Full-size synthesis, slow corner | 2222 ps | +21.2 ps worst setup slack, two equal runs | `make synth-mpsn_wlock` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +198.9/+327.1 ps, hold +55.6/+11.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
 | Synthesized block from unknown state, `enable_lock` | control outputs known from reset, test passes | passed, 215,829 cycles checked, none unknown | `make gl-wlock` |
 
 The safety monitor's figures were measured on the RTL of this release, each
@@ -345,8 +345,7 @@ Layout, equivalence and gate-level results of the node and of the
 controller's units are in `syn/README.rst` (`make pnr`). Every unit routes
 with no DRC violation and no negative slack at either corner, and every
 routed netlist is proved equal to its RTL. The controller is laid out unit
-by unit, not whole. The ring controller's layout was measured on the RTL of
-release 1.2, and the other units' on that of this release.
+by unit, not whole.
 
 ## Known issues
 
@@ -362,7 +361,7 @@ are these:
   sweep, so it is not re-acquired. The specification's Jump target states
   this, and larger jumps re-acquire within `LOSS_COUNT` + 1 updates.
 - The wavelength-lock controller meets the clock in synthesis by +21.2 ps.
-  Its layout, on the RTL of release 1.2, keeps +229.5 ps at WC.
+  Its layout keeps +198.9 ps at WC.
 - The routed netlists of the wavelength-lock controller, the safety
   monitor and the converter sequencer are proved equal with the checker's
   check for glitches on clocks and resets off, and the safety monitor's
@@ -377,8 +376,8 @@ are these:
   watches. Its clock tests check the specification's bounds instead, and
   asynchronous edges closer than 15 % of a period to a clock edge are not
   run.
-- The controller is laid out unit by unit, not whole, and its ring
-  controller was last laid out on the RTL of release 1.2.
+- The controller is laid out unit by unit, not whole, with one ring
+  controller standing for the four.
 - `make coverage` leaves out tests that add no point and a few long ones,
   each named with its reason in `dv/coverage/left_out.txt`. All of them run
   in `make test`.
