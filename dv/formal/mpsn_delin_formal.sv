@@ -169,6 +169,40 @@ module mpsn_delin_formal
     end
   end
 
+  // The tracked phase as the lock is failing from a bad header that ends a
+  // run of DELTA or fewer good headers until its run passes DELTA or
+  // saturates. The lock is read from the byte index.
+  phase_t lock_now;
+  logic   locked_track;
+  logic   locked_track_q;
+  logic   held_before;
+  logic   held_after;
+  logic   failing_q;
+  logic   may_move;
+  logic   may_move_q;
+
+  assign lock_now     = phase_q - byte_index + phase_t'(HdrBytes);
+  assign locked_track = (state == DelinSync) && (lock_now == track_q);
+  assign held_before  = (run_q > delta) || (run_q == RunMax);
+  assign held_after   = (run_next > delta) || (run_next == RunMax);
+  assign may_move     = locked_track && (at_track ? !good_q && !held_before : failing_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failing_q      <= 1'b0;
+      locked_track_q <= 1'b0;
+      may_move_q     <= 1'b0;
+    end else begin
+      locked_track_q <= locked_track;
+      may_move_q     <= may_move;
+      if (!locked_track) begin
+        failing_q <= 1'b0;
+      end else if (at_track) begin
+        failing_q <= good_q ? failing_q && !held_after : !held_before;
+      end
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -176,7 +210,7 @@ module mpsn_delin_formal
   always_comb begin
     if (started_q && rst_ni) begin
       p_verdict : assert (!hdr_valid || hdr_good == good_q);
-      p_single_error_holds : assert (!lock_moved || bad_q >= RunW'(2));
+      p_move_needs_failing : assert (!lock_moved || !locked_track_q || may_move_q);
       p_alpha_leaves : assert (state != DelinSync || lock_moved || bad_q < alpha);
       p_lost_at_alpha : assert (!sync_lost || bad_q == alpha);
       p_delta_enters : assert (!reach_q || state == DelinSync);
@@ -188,6 +222,7 @@ module mpsn_delin_formal
   always_comb begin
     if (started_q && rst_ni) begin
       l_run_matches : assert (u_dut.run_q[track_q] == run_q);
+      l_failing_matches : assert (!locked_track || u_dut.failing_q == failing_q);
       // Backs the coverage exclusion of the saturation arm of the bad count
       l_bad_below_max : assert (u_dut.bad_q != RunMax);
     end

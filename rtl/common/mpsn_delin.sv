@@ -145,12 +145,17 @@ module mpsn_delin
   // Lock state
   // ===========================================================================
 
+  // A run of more than DELTA good headers, or a saturated one, holds the lock
+  // against a single bad header. A bad header that ends a shorter run marks
+  // the lock failing, and it stays failing until its run is long again.
   logic              sync_q;
   logic              sync_d;
   phase_t            lock_q;
   phase_t            lock_d;
   logic   [RunW-1:0] bad_q;
   logic   [RunW-1:0] bad_d;
+  logic              failing_q;
+  logic              failing_d;
   logic              last_good_q;
   logic              last_good_d;
   logic              lock_moved_q;
@@ -159,14 +164,19 @@ module mpsn_delin
   logic              sync_lost_d;
   logic              at_lock;
   logic   [RunW-1:0] bad_next;
+  logic              old_held;
+  logic              new_held;
 
   assign at_lock  = sync_q && (check_phase_q == lock_q);
   assign bad_next = (bad_q == RunMax) ? RunMax : bad_q + RunW'(1);
+  assign old_held = (run_old > delta) || (run_old == RunMax);
+  assign new_held = (run_new > delta) || (run_new == RunMax);
 
   always_comb begin
     sync_d       = sync_q;
     lock_d       = lock_q;
     bad_d        = bad_q;
+    failing_d    = failing_q;
     last_good_d  = last_good_q;
     lock_moved_d = 1'b0;
     sync_lost_d  = 1'b0;
@@ -178,31 +188,36 @@ module mpsn_delin
           sync_d      = 1'b1;
           lock_d      = check_phase_q;
           bad_d       = '0;
+          failing_d   = 1'b0;
           last_good_d = 1'b1;
         end
       end else if (at_lock) begin
         if (check_good_q) begin
           bad_d       = '0;
+          failing_d   = failing_q && !new_held;
           last_good_d = 1'b1;
-        end else if ((bad_next >= RunW'(2)) && ready_any) begin
+        end else if (!old_held && ready_any) begin
           // A ready phase wins over ALPHA, so the ring stays in SYNC
           lock_d       = ready_phase;
           bad_d        = '0;
+          failing_d    = 1'b0;
           last_good_d  = 1'b1;
           lock_moved_d = 1'b1;
         end else if (bad_next >= alpha) begin
           sync_d      = 1'b0;
           bad_d       = '0;
+          failing_d   = 1'b0;
           last_good_d = 1'b0;
           sync_lost_d = 1'b1;
         end else begin
           bad_d       = bad_next;
+          failing_d   = !old_held;
           last_good_d = 1'b0;
         end
-      end else if (run_reached && (bad_q >= RunW'(2))) begin
-        // Move only while the locked phase is failing twice in a row
+      end else if (run_reached && failing_q) begin
         lock_d       = check_phase_q;
         bad_d        = '0;
+        failing_d    = 1'b0;
         last_good_d  = 1'b1;
         lock_moved_d = 1'b1;
       end
@@ -214,6 +229,7 @@ module mpsn_delin
       sync_q       <= 1'b0;
       lock_q       <= '0;
       bad_q        <= '0;
+      failing_q    <= 1'b0;
       last_good_q  <= 1'b0;
       lock_moved_q <= 1'b0;
       sync_lost_q  <= 1'b0;
@@ -221,6 +237,7 @@ module mpsn_delin
       sync_q       <= sync_d;
       lock_q       <= lock_d;
       bad_q        <= bad_d;
+      failing_q    <= failing_d;
       last_good_q  <= last_good_d;
       lock_moved_q <= lock_moved_d;
       sync_lost_q  <= sync_lost_d;
@@ -269,5 +286,6 @@ module mpsn_delin
   `MPSN_ASSERT(a_move_in_sync, lock_moved_o |-> state_o == DelinSync, clk_i, rst_ni)
   `MPSN_ASSERT(a_lost_out_of_sync, sync_lost_o |-> state_o != DelinSync, clk_i, rst_ni)
   `MPSN_ASSERT(a_last_good_in_sync, last_good_o |-> state_o == DelinSync, clk_i, rst_ni)
+  `MPSN_ASSERT(a_failing_in_sync, failing_q |-> sync_q, clk_i, rst_ni)
 
 endmodule

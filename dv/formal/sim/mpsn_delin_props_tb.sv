@@ -71,6 +71,16 @@ module mpsn_delin_props_tb;
   logic reach;
   logic [RunW-1:0] bad_q;
   logic [RunW-1:0] bad_base;
+  logic checked_q;
+  logic good_q;
+  phase_t check_phase_q;
+  logic [RunW-1:0] before_q;
+  logic [RunW-1:0] after_q;
+  phase_t lock_now;
+  logic at_lock;
+  logic failing_q;
+  logic failing;
+  logic may_move;
 
   assign alpha    = (alpha_cfg == '0) ? RunW'(1) : alpha_cfg;
   assign delta    = (delta_cfg == '0) ? RunW'(1) : delta_cfg;
@@ -80,6 +90,19 @@ module mpsn_delin_props_tb;
   assign reach    = good && run_next >= delta;
   assign bad_base = (state == DelinSync && !lock_moved) ? bad_q : '0;
 
+  function automatic logic held(logic [RunW-1:0] run);
+    return (run > delta) || (run == RunMax);
+  endfunction
+
+  // The lock is failing from a bad header that ends a run of DELTA or fewer
+  // good headers there until its run passes DELTA or saturates. The verdict
+  // and runs are registered to line up with the check stage of the
+  // delineator, and the lock is read from the byte index.
+  assign lock_now = phase_q - byte_index + phase_t'(HdrBytes);
+  assign at_lock  = checked_q && state == DelinSync && check_phase_q == lock_now;
+  assign failing  = failing_q && !lock_moved && state == DelinSync;
+  assign may_move = state == DelinSync && (at_lock ? !good_q && !held(before_q) : failing);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_q  <= '0;
@@ -87,7 +110,23 @@ module mpsn_delin_props_tb;
       phase_q <= '0;
       run_q   <= '0;
       bad_q   <= '0;
+      checked_q     <= 1'b0;
+      good_q        <= 1'b0;
+      check_phase_q <= '0;
+      before_q      <= '0;
+      after_q       <= '0;
+      failing_q     <= 1'b0;
     end else begin
+      checked_q     <= checked;
+      good_q        <= good;
+      check_phase_q <= phase_q;
+      before_q      <= run_q[phase_q];
+      after_q       <= run_next;
+      if (at_lock) begin
+        failing_q <= good_q ? failing && !held(after_q) : !held(before_q);
+      end else begin
+        failing_q <= failing;
+      end
       hist_q  <= {hist_q[HistW-9:0], data};
       phase_q <= phase_q + 1'b1;
       if (!checked) begin
@@ -110,7 +149,7 @@ module mpsn_delin_props_tb;
   // ===========================================================================
 
   `MPSN_ASSERT(p_verdict, hdr_valid |-> hdr_good == $past(good), clk, rst_n)
-  `MPSN_ASSERT(p_single_error_holds, lock_moved |-> bad_q >= RunW'(2), clk, rst_n)
+  `MPSN_ASSERT(p_move_needs_failing, lock_moved |-> $past(may_move), clk, rst_n)
   `MPSN_ASSERT(p_alpha_leaves, state == DelinSync && !lock_moved |-> bad_q < alpha, clk, rst_n)
   `MPSN_ASSERT(p_lost_at_alpha, sync_lost |-> bad_q == alpha, clk, rst_n)
   `MPSN_ASSERT(p_delta_enters, reach |-> ##2 state == DelinSync, clk, rst_n)

@@ -9,7 +9,7 @@ module mpsn_delin_tb;
   import mpsn_pkg::*;
 
   localparam int Phases = 16;
-  localparam int WatchdogCycles = 400000;
+  localparam int WatchdogCycles = 2000000;
 
   typedef logic [8*PktBytes-1:0] pkt_bits_t;
 
@@ -50,6 +50,7 @@ module mpsn_delin_tb;
 
   int errors;
   int cycle;
+  int watchdog = WatchdogCycles;
 
   task automatic fail(string msg);
     errors++;
@@ -103,7 +104,7 @@ module mpsn_delin_tb;
   bit m_sync;
   int m_lock;
   int m_bad;
-  int m_restarts;
+  bit m_failing;
   int true_index;
   bit m_last_good;
 
@@ -128,6 +129,7 @@ module mpsn_delin_tb;
     m_sync = 0;
     m_lock = 0;
     m_bad = 0;
+    m_failing = 0;
     m_last_good = 0;
     for (int i = 0; i < 4; i++) begin
       e_hv[i] = 0;
@@ -141,13 +143,12 @@ module mpsn_delin_tb;
     end
   endtask
 
-  // Byte b is on the data input in cycle u
-  // A lock taken at a phase other than the true header phase was taken on a
-  // header that a payload formed, and costs one more packet time
-  function automatic void note_lock(int ph);
-    if (m_lock != (ph - true_index + HdrBytes + Phases) % Phases) m_restarts++;
+  // A run of more than DELTA good headers, or of 15, holds the lock
+  function automatic bit held(int run);
+    return (run > eff(delta)) || (run == 15);
   endfunction
 
+  // Byte b is on the data input in cycle u
   task automatic model_byte(int u, byte_t b);
     bit good;
     bit moved;
@@ -156,6 +157,7 @@ module mpsn_delin_tb;
     int ph;
     int a;
     int d;
+    int run_before;
     a = eff(alpha);
     d = eff(delta);
     ph = u % Phases;
@@ -167,26 +169,28 @@ module mpsn_delin_tb;
       good = (serial_hec(m_hist) == b);
       e_hv[(u+1)%4] = m_sync && (m_lock == ph);
       e_hg[(u+1)%4] = good;
+      run_before = m_count[ph];
       m_count[ph] = good ? ((m_count[ph] == 15) ? 15 : m_count[ph] + 1) : 0;
       if (!m_sync) begin
         if (good && m_count[ph] >= d) begin
           m_sync = 1;
           m_lock = ph;
           m_bad = 0;
+          m_failing = 0;
           m_last_good = 1;
-          note_lock(ph);
         end
       end else if (ph == m_lock) begin
         if (good) begin
-          if (m_bad > 0) m_restarts++;
           m_bad = 0;
+          m_failing = m_failing && !held(m_count[ph]);
           m_last_good = 1;
         end else begin
           int cand;
           m_bad++;
           m_last_good = 0;
+          m_failing = !held(run_before);
           cand = -1;
-          if (m_bad >= 2) begin
+          if (m_failing) begin
             for (int k = 1; k < Phases; k++) begin
               if (cand < 0 && m_count[(ph+k)%Phases] >= d) cand = (ph + k) % Phases;
             end
@@ -194,26 +198,27 @@ module mpsn_delin_tb;
           if (cand >= 0) begin
             m_lock = cand;
             m_bad = 0;
+            m_failing = 0;
             m_last_good = 1;
             moved = 1;
-            note_lock(ph);
           end else if (m_bad >= a) begin
             m_sync = 0;
             m_bad  = 0;
+            m_failing = 0;
             lost   = 1;
           end
         end
-      end else if (good && m_count[ph] >= d && m_bad >= 2) begin
+      end else if (good && m_count[ph] >= d && m_failing) begin
         m_lock = ph;
         m_bad = 0;
+        m_failing = 0;
         m_last_good = 1;
         moved = 1;
-        note_lock(ph);
       end
     end
     if (trace && m_fill >= 5) begin
-      $display("TRACE   u %0d ph %0d byte %02h good %0b count %0d sync %0b lock %0d bad %0d", u,
-               ph, b, good, m_count[ph], m_sync, m_lock, m_bad);
+      $display("TRACE   u %0d index %0d ph %0d byte %02h good %0b count %0d sync %0b lock %0d bad %0d",
+               u, true_index, ph, b, good, m_count[ph], m_sync, m_lock, m_bad);
     end
     m_hist = {m_hist[31:0], b};
     if (m_fill < 5) m_fill++;
@@ -255,7 +260,8 @@ module mpsn_delin_tb;
 
   // cyc counts cycles since the last reset release, in the model's terms
   int        cyc;
-  int        worst;
+  int        worst[2];
+  int        misses;
   bit        last_ok;
   pkt_bits_t cur;
   int        cur_pos;
@@ -264,7 +270,7 @@ module mpsn_delin_tb;
   task automatic send(byte_t b, int index);
     @(negedge clk);
     cycle++;
-    if (cycle > WatchdogCycles) begin
+    if (cycle > watchdog) begin
       $display("ERROR   watchdog expired at cycle %0d", cycle);
       $display("TEST FAILED");
       $fatal(1, "watchdog");
@@ -302,28 +308,38 @@ module mpsn_delin_tb;
     return last_ok;
   endfunction
 
-  // Bytes until SYNC at the true phase, after a disturbance
-  task automatic expect_relock(string what);
+  // A burst is garbage on the wire, a slip a dropped or duplicated byte
+  typedef enum int {
+    Burst,
+    Slip
+  } upset_e;
+
+  // Bytes after a burst (DELTA+1 packet times) or after a slip (the same at
+  // DELTA 2 and above, 34 bytes at DELTA 1) until SYNC at the true phase.
+  // A miss is counted when count_only is set, and fails the test otherwise.
+  bit count_only;
+  int last_n;
+
+  task automatic expect_relock(string what, upset_e kind = Burst);
     int n;
     int limit;
     limit = (eff(delta) + 1) * PktBytes;
-    // At DELTA 1 one false header in a payload takes the lock for a packet
-    // time, which the rules allow, so one more packet time is given there
-    if (eff(delta) == 1) limit += PktBytes;
-    // A good header at the old phase restarts its run of bad headers, so
-    // each one the payload forms there delays a lock move by a packet time
-    m_restarts = 0;
+    if ((kind == Slip) && (eff(delta) == 1)) limit = 34;
     n = 0;
-    while (n <= limit + PktBytes * m_restarts + 8) begin
+    while (n <= limit + 4 * PktBytes) begin
       stream_bytes(1);
       n++;
       if (locked_right()) break;
     end
-    limit += PktBytes * m_restarts;
-    if (n > limit) fail($sformatf("%s: SYNC after %0d bytes, limit %0d", what, n, limit));
-    else $display("NOTE    %s: SYNC after %0d bytes, limit %0d, %0d restarts", what, n, limit,
-                  m_restarts);
-    worst = (n > worst) ? n : worst;
+    if (n > limit) begin
+      misses++;
+      if (count_only) $display("MISS    %s: SYNC after %0d bytes, limit %0d", what, n, limit);
+      else fail($sformatf("%s: SYNC after %0d bytes, limit %0d", what, n, limit));
+    end else if (!count_only) begin
+      $display("NOTE    %s: SYNC after %0d bytes, limit %0d", what, n, limit);
+    end
+    worst[kind] = (n > worst[kind]) ? n : worst[kind];
+    last_n = n;
   endtask
 
   // ===========================================================================
@@ -399,16 +415,17 @@ module mpsn_delin_tb;
         if (cur_pos == PktBytes) new_packet();
         cur_pos++;
         if (cur_pos == PktBytes) new_packet();
-        expect_relock($sformatf("%s drop", tag_name));
+        expect_relock($sformatf("%s drop", tag_name), Slip);
       end else begin
         if (cur_pos == PktBytes) new_packet();
         send(cur[8*(PktBytes-cur_pos)-1-:8], -1);
-        expect_relock($sformatf("%s duplicate", tag_name));
+        expect_relock($sformatf("%s duplicate", tag_name), Slip);
       end
       stream_bytes(PktBytes * 3);
     end
 
-    // Single header errors never move the lock
+    // A single header error after more than DELTA good ones never moves the
+    // lock. At ALPHA 1 it leaves SYNC instead, and the lock is taken anew.
     moves  = 0;
     losses = 0;
     finish_packet();
@@ -416,10 +433,10 @@ module mpsn_delin_tb;
       fork
         begin
           corrupt_header_bytes(1);
-          stream_bytes(PktBytes * 2);
+          stream_bytes(PktBytes * (eff(delta) + 1));
         end
         begin
-          repeat (3 * PktBytes) begin
+          repeat ((eff(delta) + 2) * PktBytes) begin
             @(posedge clk);
             #0.1;
             moves += lock_moved;
@@ -428,7 +445,9 @@ module mpsn_delin_tb;
         end
       join
     end
-    if (moves != 0) fail($sformatf("%s: lock moved on single header errors", tag_name));
+    if (eff(alpha) > 1 && moves != 0) begin
+      fail($sformatf("%s: lock moved on single header errors", tag_name));
+    end
     if (eff(alpha) > 1 && losses != 0) fail($sformatf("%s: single errors lost SYNC", tag_name));
     if (!locked_right()) fail($sformatf("%s: lost the true phase on single errors", tag_name));
 
@@ -505,12 +524,84 @@ module mpsn_delin_tb;
     if (!locked_right()) fail("lock did not return to the true phase");
   endtask
 
+  // Many bursts or many slips at each DELTA, at three ALPHA values, every
+  // miss of the bound counted
+  task automatic run_sweep(int first, int last, upset_e sweep_kind, int upsets);
+    int worst_of[2][16];
+    int alphas[3] = '{7, 2, 15};
+    count_only = 1;
+    watchdog   = 12 * WatchdogCycles;
+    for (int d = first; d <= last; d++) begin
+      int misses_before;
+      misses_before      = misses;
+      worst_of[Burst][d] = 0;
+      worst_of[Slip][d]  = 0;
+      foreach (alphas[i]) begin
+        alpha = 4'(alphas[i]);
+        delta = 4'(d);
+        do_reset();
+        new_packet();
+        stream_bytes(PktBytes * (d + 4));
+        repeat (upsets) begin
+          upset_e kind;
+          int     n;
+          string  what;
+          kind = sweep_kind;
+          case ((sweep_kind == Burst) ? $urandom_range(1, 0) : $urandom_range(3, 2))
+            0: begin
+              n = $urandom_range((alphas[i] + 2) * PktBytes, 1);
+              what = $sformatf("overwrite %0d", n);
+              for (int k = 0; k < n; k++) begin
+                if (cur_pos == PktBytes) new_packet();
+                send(byte_t'($urandom()), -1);
+                cur_pos++;
+              end
+            end
+            1: begin
+              n = $urandom_range((alphas[i] + 2) * PktBytes, 1);
+              what = $sformatf("insert %0d", n);
+              finish_packet();
+              garbage(n);
+              new_packet();
+            end
+            2: begin
+              what = "drop";
+              stream_bytes($urandom_range(PktBytes - 1, 0));
+              if (cur_pos == PktBytes) new_packet();
+              cur_pos++;
+              if (cur_pos == PktBytes) new_packet();
+            end
+            default: begin
+              what = "duplicate";
+              stream_bytes($urandom_range(PktBytes - 1, 0));
+              if (cur_pos == PktBytes) new_packet();
+              send(cur[8*(PktBytes-cur_pos)-1-:8], -1);
+            end
+          endcase
+          expect_relock($sformatf("delta %0d alpha %0d %s", d, alphas[i], what), kind);
+          if (last_n > worst_of[kind][d]) worst_of[kind][d] = last_n;
+          stream_bytes(PktBytes * $urandom_range(3, 1));
+        end
+      end
+      $display("NOTE    delta %0d: worst %0d bytes after a %s, %0d of %0d over the bound", d,
+               worst_of[sweep_kind][d], (sweep_kind == Burst) ? "burst" : "slip",
+               misses - misses_before, 3 * upsets);
+    end
+    if (misses != 0) fail($sformatf("%0d of %0d upsets missed the bound", misses,
+                                    (last - first + 1) * 3 * upsets));
+  endtask
+
   initial begin
     hdr_t v2;
+    int   sweep_first;
+    int   sweep_last;
+    int   upsets;
     errors = 0;
     cycle = 0;
     trace = $test$plusargs("trace");
-    worst = 0;
+    worst = '{0, 0};
+    misses = 0;
+    count_only = 0;
     check_limit = 0;
     data = '0;
     alpha = 4'd7;
@@ -535,6 +626,13 @@ module mpsn_delin_tb;
     end
 
     repeat (3) @(negedge clk);
+    if ($value$plusargs("SWEEP_FROM=%d", sweep_first)) begin
+      void'($value$plusargs("SWEEP_TO=%d", sweep_last));
+      if (!$value$plusargs("UPSETS=%d", upsets)) upsets = 300;
+      run_sweep(sweep_first, sweep_last, $test$plusargs("SLIPS") ? Slip : Burst, upsets);
+      finish();
+    end
+
     do_reset();
     run_recovery("defaults");
 
@@ -565,7 +663,12 @@ module mpsn_delin_tb;
     run_recovery("alpha 2 delta 9");
     run_ghost();
 
-    $display("NOTE    worst time to SYNC %0d bytes over %0d cycles", worst, cycle);
+    finish();
+  end
+
+  task automatic finish();
+    $display("NOTE    worst time to SYNC %0d bytes after a burst, %0d after a slip, over %0d cycles",
+             worst[Burst], worst[Slip], cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -573,6 +676,6 @@ module mpsn_delin_tb;
       $error("%0d errors", errors);
     end
     $finish;
-  end
+  endtask
 
 endmodule

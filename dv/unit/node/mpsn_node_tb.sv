@@ -996,6 +996,7 @@ module mpsn_node_tb;
   int    dl_state    [2];
   int    dl_lock     [2];
   int    dl_bad      [2];
+  bit    dl_failing  [2];
   bit    dl_lock_good[2];
 
   task automatic dl_reset(int k);
@@ -1009,8 +1010,14 @@ module mpsn_node_tb;
     dl_state[k]     = DelinHunt;
     dl_lock[k]      = -1;
     dl_bad[k]       = 0;
+    dl_failing[k]   = 1'b0;
     dl_lock_good[k] = 1'b0;
   endtask
+
+  // A run of more than DELTA good headers, or of 15, holds the lock
+  function automatic bit dl_held(int run, int delta);
+    return (run > delta) || (run == 15);
+  endfunction
 
   task automatic dl_step(int k, byte_t b, int index, int alpha, int delta);
     logic [39:0] header;
@@ -1018,6 +1025,7 @@ module mpsn_node_tb;
     bit          any_good;
     int          phase;
     int          best;
+    int          run_before;
     for (int i = 0; i < 5; i++) begin
       dl_window[k][i] = dl_window[k][i+1];
     end
@@ -1026,6 +1034,7 @@ module mpsn_node_tb;
     good   = hec_calc(header) == dl_window[k][5];
     phase  = (index - 5) & 15;
     dl_last[k][phase] = good;
+    run_before        = dl_count[k][phase];
     if (good) begin
       if (dl_count[k][phase] < 15) begin
         dl_count[k][phase]++;
@@ -1034,37 +1043,44 @@ module mpsn_node_tb;
       dl_count[k][phase] = 0;
     end
 
+    // A failing lock moves at its bad header to the next phase at DELTA in
+    // byte order, or later at a good header that leaves a phase at DELTA
     if (dl_state[k] == DelinSync) begin
       if (phase == dl_lock[k]) begin
         dl_lock_good[k] = good;
         if (good) begin
-          dl_bad[k] = 0;
+          dl_bad[k]     = 0;
+          dl_failing[k] = dl_failing[k] && !dl_held(dl_count[k][phase], delta);
         end else begin
           dl_bad[k]++;
+          dl_failing[k] = !dl_held(run_before, delta);
           if (k == 0) begin
             m_hec_errors++;
           end
-        end
-      end
-      // Lock moves to the phase with the oldest qualifying check
-      if ((dl_bad[k] >= 2) && (dl_bad[k] < alpha)) begin
-        best = -1;
-        for (int back = 15; back >= 0; back--) begin
-          int q;
-          q = (phase - back) & 15;
-          if ((best < 0) && (q != dl_lock[k]) && (dl_count[k][q] >= delta)) begin
-            best = q;
+          best = -1;
+          for (int step = 1; step < 16; step++) begin
+            int q;
+            q = (phase + step) & 15;
+            if ((best < 0) && dl_failing[k] && (dl_count[k][q] >= delta)) begin
+              best = q;
+            end
+          end
+          if (best >= 0) begin
+            dl_lock[k]      = best;
+            dl_bad[k]       = 0;
+            dl_failing[k]   = 1'b0;
+            dl_lock_good[k] = 1'b1;
+          end else if (dl_bad[k] >= alpha) begin
+            dl_lock[k]    = -1;
+            dl_bad[k]     = 0;
+            dl_failing[k] = 1'b0;
           end
         end
-        if (best >= 0) begin
-          dl_lock[k]      = best;
-          dl_bad[k]       = 0;
-          dl_lock_good[k] = 1'b1;
-        end
-      end
-      if (dl_bad[k] >= alpha) begin
-        dl_lock[k] = -1;
-        dl_bad[k]  = 0;
+      end else if (good && (dl_count[k][phase] >= delta) && dl_failing[k]) begin
+        dl_lock[k]      = phase;
+        dl_bad[k]       = 0;
+        dl_failing[k]   = 1'b0;
+        dl_lock_good[k] = 1'b1;
       end
     end
     if ((dl_state[k] == DelinSync) && (dl_lock[k] < 0)) begin
