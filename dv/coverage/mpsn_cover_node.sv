@@ -265,7 +265,7 @@ bind mpsn_node mpsn_cover_node u_cover_node (
     .rst_n             (rst_n),
     .inst_rst_ni       (inst_rst_ni),
     .delin_state       (delin_state),
-    .lock_moved        (unused_lock_moved),
+    .lock_moved        (lock_moved),
     .sync_lost         (unused_sync_lost),
     .false_phase_ready (u_delin.sync_q && (u_delin.bad_q == '0) &&
                         ((u_delin.ready & ~(16'b1 << u_delin.lock_q)) != '0)),

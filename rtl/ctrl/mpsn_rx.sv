@@ -65,8 +65,10 @@ module mpsn_rx
   logic active_q;
   logic take_byte;
 
-  assign in_sync   = (delin_state == DelinSync) && !lock_moved;
-  assign take_byte = in_sync && (active_q || (byte_index == FirstIndex));
+  // A lock move ends the packet of the old phase, and a packet of the new
+  // phase can start in the same cycle
+  assign in_sync   = (delin_state == DelinSync);
+  assign take_byte = in_sync && ((active_q && !lock_moved) || (byte_index == FirstIndex));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,6 +77,8 @@ module mpsn_rx
       active_q <= 1'b0;
     end else if (byte_index == FirstIndex) begin
       active_q <= 1'b1;
+    end else if (lock_moved) begin
+      active_q <= 1'b0;
     end
   end
 

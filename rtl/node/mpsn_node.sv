@@ -47,7 +47,7 @@ module mpsn_node
   logic               hdr_valid;
   logic               hdr_good;
   logic               last_good;
-  logic               unused_lock_moved;
+  logic               lock_moved;
   logic               unused_sync_lost;
 
   mpsn_delin u_delin (
@@ -61,7 +61,7 @@ module mpsn_node
       .hdr_valid_o (hdr_valid),
       .hdr_good_o  (hdr_good),
       .last_good_o (last_good),
-      .lock_moved_o(unused_lock_moved),
+      .lock_moved_o(lock_moved),
       .sync_lost_o (unused_sync_lost)
   );
 
@@ -104,6 +104,7 @@ module mpsn_node
       .hdr_valid_i     (hdr_valid),
       .hdr_good_i      (hdr_good),
       .last_good_i     (last_good),
+      .lock_moved_i    (lock_moved),
       .local_addr_o    (local_addr),
       .local_data_i    (local_data),
       .local_exists_i  (local_exists),

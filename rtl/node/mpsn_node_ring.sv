@@ -19,6 +19,7 @@ module mpsn_node_ring
     input  logic                          hdr_valid_i,
     input  logic                          hdr_good_i,
     input  logic                          last_good_i,
+    input  logic                          lock_moved_i,
     // Node-local registers
     output reg_addr_t                     local_addr_o,
     input  word_t                         local_data_i,
@@ -64,6 +65,7 @@ module mpsn_node_ring
   logic   s1_sync_q;
   phase_t prev_index_q;
   logic   live_q;
+  logic   in_order;
   logic   live;
   logic   convert_q;
   phase_t convert_index_q;
@@ -88,10 +90,11 @@ module mpsn_node_ring
   end
 
   // A packet is live while its bytes arrive in order from byte 0 at the
-  // locked phase. No packet starts while a conversion is followed.
-  assign live = s1_sync_q &&
-                (((s1_index_q == IdxFirst) && !convert_q) ||
-                 (live_q && (s1_index_q == prev_index_q + phase_t'(1))));
+  // locked phase. No packet starts while a conversion is followed, nor on
+  // the byte after the HEC whose check moved the lock, which is still
+  // counted at the old phase.
+  assign in_order = live_q && (s1_index_q == prev_index_q + phase_t'(1));
+  assign live = s1_sync_q && ((s1_index_q == IdxFirst) ? !convert_q && !lock_moved_i : in_order);
 
   // ===========================================================================
   // Byte position
@@ -481,8 +484,8 @@ module mpsn_node_ring
   `MPSN_ASSERT(a_convert_in_step, live && convert_q |-> s1_index_q == convert_index_q, clk_i, rst_ni)
   `MPSN_ASSERT(a_rewrite_needs_convert, rewrite_q |-> convert_q || $past(convert_crc_low), clk_i,
                rst_ni)
-  `MPSN_ASSERT(a_decision_at_hec, hdr_valid_i && live_q |-> live && (s1_index_q == IdxHec), clk_i,
-               rst_ni)
+  `MPSN_ASSERT(a_decision_at_hec, hdr_valid_i && live && !lock_moved_i |-> s1_index_q == IdxHec,
+               clk_i, rst_ni)
   `MPSN_ASSERT(a_commit_exclusive, !(commit_request_q && commit_bcast_q), clk_i, rst_ni)
   `MPSN_ASSERT(a_drop_at_last_byte, drop |-> index == IdxCrcLow, clk_i, rst_ni)
   `MPSN_ASSERT(a_hold_host_copy, hold_valid |-> hold_host_q == hdr.host, clk_i, rst_ni)

@@ -997,6 +997,7 @@ module mpsn_node_tb;
   int    dl_lock     [2];
   int    dl_bad      [2];
   bit    dl_failing  [2];
+  bit    dl_moved    [2];
   bit    dl_lock_good[2];
 
   task automatic dl_reset(int k);
@@ -1011,6 +1012,7 @@ module mpsn_node_tb;
     dl_lock[k]      = -1;
     dl_bad[k]       = 0;
     dl_failing[k]   = 1'b0;
+    dl_moved[k]     = 1'b0;
     dl_lock_good[k] = 1'b0;
   endtask
 
@@ -1034,6 +1036,7 @@ module mpsn_node_tb;
     good   = hec_calc(header) == dl_window[k][5];
     phase  = (index - 5) & 15;
     dl_last[k][phase] = good;
+    dl_moved[k]       = 1'b0;
     run_before        = dl_count[k][phase];
     if (good) begin
       if (dl_count[k][phase] < 15) begin
@@ -1069,6 +1072,7 @@ module mpsn_node_tb;
             dl_lock[k]      = best;
             dl_bad[k]       = 0;
             dl_failing[k]   = 1'b0;
+            dl_moved[k]     = 1'b1;
             dl_lock_good[k] = 1'b1;
           end else if (dl_bad[k] >= alpha) begin
             dl_lock[k]    = -1;
@@ -1080,6 +1084,7 @@ module mpsn_node_tb;
         dl_lock[k]      = phase;
         dl_bad[k]       = 0;
         dl_failing[k]   = 1'b0;
+        dl_moved[k]     = 1'b1;
         dl_lock_good[k] = 1'b1;
       end
     end
@@ -1472,9 +1477,10 @@ module mpsn_node_tb;
       end
       return;
     end
-    // A conversion is followed to its byte 15 whatever the delineator does
+    // A conversion is followed to its byte 15 whatever the delineator does.
+    // The byte after the HEC whose check moved the lock starts no packet.
     boundary = (dl_state[0] == DelinSync) && ((c & 15) == dl_lock[0]) &&
-        !(cur_open && cur_convert);
+        !(cur_open && cur_convert) && !dl_moved[0];
     if (cur_open && boundary) begin
       for (int i = 0; i < cur_n; i++) begin
         push_loose(byte_of(cur_raw, i), cur_c0 + i);
@@ -2250,6 +2256,8 @@ module mpsn_node_tb;
       "hdr_twice":        test_hdr_twice();
       "payload_twice":    test_payload_twice();
       "lock_move":        test_lock_move();
+      "move_later":       test_move_later();
+      "move_insert":      test_move_insert();
       "fresh_check":      test_fresh_check();
       "counters":         test_counters();
       default:   check(1'b0, {"unknown test ", test_name});

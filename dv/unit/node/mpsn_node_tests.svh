@@ -1787,6 +1787,126 @@ task automatic test_lock_move();
   finish_checks(1'b1);
 endtask
 
+// ===========================================================================
+// Lock moves to a later phase
+// ===========================================================================
+
+// Lets the bytes queued reach the node, then the packets after them
+task automatic wait_drained(int packets);
+  while (drive_q.size() > 0) begin
+    @(negedge clk);
+  end
+  wait_cycles(16 * packets);
+endtask
+
+// The lock moves at the old phase's second bad header to a phase one to
+// five bytes later, whose header check then meets a packet of the old phase
+task automatic test_move_later();
+  hdr_t       h;
+  pkt_bytes_t request;
+  pkt_bytes_t previous;
+  byte_t      junk     [2];
+  int         rest;
+
+  // One byte of an idle sent twice, at each position, at DELTA 1
+  set_local(16'h8002, 32'h0000_0107);
+  for (int position = 0; position < 16; position++) begin
+    drain_queued(rest);
+    repeat (4) send(IdlePkt);
+    for (int i = 0; i < 16; i++) begin
+      drive_q.push_back(byte_of(IdlePkt, i));
+      if (i == position) begin
+        drive_q.push_back(byte_of(IdlePkt, i));
+      end
+    end
+    repeat (6) send(IdlePkt);
+    wait_drained(2);
+    check(dl_state[0] == DelinSync, $sformatf("byte %0d sent twice: input model not in SYNC",
+                                              position));
+  end
+
+  // Two bytes of garbage, then requests to another node of which one forms
+  // a good header at the old phase, tried in each of nine places
+  set_local(16'h8002, 32'h0000_0607);
+  for (int place = 0; place < 9; place++) begin
+    drain_queued(rest);
+    repeat (8) send(IdlePkt);
+    junk[0] = 8'($urandom());
+    junk[1] = 8'($urandom());
+    drive_q.push_back(junk[0]);
+    drive_q.push_back(junk[1]);
+    previous[15:0] = {junk[0], junk[1]};
+    for (int k = 0; k < 9; k++) begin
+      h = make_hdr(KindRequest, NodeId + 6'd1, 4'($urandom()), 2'd0, PktWrite, 1'b0,
+                   7'($urandom()), 16'($urandom()));
+      if (k == place) begin
+        h.addr[15:8] = hec_calc({previous[15:0], h[39:16]});
+      end
+      request = build(h, {$urandom(), 32'h0});
+      send(request);
+      previous = request;
+    end
+    repeat (12) send(IdlePkt);
+    wait_drained(2);
+    check(dl_state[0] == DelinSync, $sformatf("false header in request %0d: input model not in SYNC",
+                                              place));
+  end
+  finish_checks(1'b1);
+endtask
+
+// A FINAL that waits while the old lock fails is inserted at a boundary of
+// the new phase, after the lock has moved there
+task automatic test_move_insert();
+  hdr_t       h;
+  obs_t       o;
+  word_t      record;
+  pkt_bytes_t request;
+  int         rest;
+  int         mark;
+  sync_host(0, 7'd0, 7'd0, record);
+  set_local(16'h8002, 32'h0000_060F);
+  for (int wait_edges = 4; wait_edges <= 24; wait_edges++) begin
+    ack_min = wait_edges;
+    ack_max = wait_edges;
+    drain_queued(rest);
+    repeat (4) send(IdlePkt);
+    h = req_hdr(0, PktWrite, 16'(16'h0400 + wait_edges), 1'b0, next_seq[0]);
+    next_seq[0]++;
+    mark = observed.size();
+    send_logged(h, 32'h0400_0000 + wait_edges, '0);
+    garbage(10);
+    repeat (10) send(IdlePkt);
+    expect_answer($sformatf("write with %0d wait edges", wait_edges), h, mark, 1'b1, NodeOk,
+                  1'b0, '0, 1'b0, o);
+    check(o.inserted, $sformatf("write with %0d wait edges: FINAL not inserted", wait_edges));
+    wait_drained(4);
+    check(dl_state[1] == DelinSync, $sformatf(
+          "write with %0d wait edges: output stream not in SYNC", wait_edges));
+  end
+  ack_min = 0;
+  ack_max = 3;
+
+  // Nor does a conversion start on the byte after the move, here a payload
+  // byte of the new phase that reads as byte 0 of a request to this node
+  for (int trial = 0; trial < 4; trial++) begin
+    drain_queued(rest);
+    repeat (4) send(IdlePkt);
+    garbage(10);
+    repeat (5) send(IdlePkt);
+    h       = make_hdr(KindRequest, NodeId + 6'd2, 4'($urandom()), 2'd1, PktRead, 1'b0,
+                       7'($urandom()), 16'($urandom()));
+    request = build(h, '0);
+    request = build(h, {{2'(KindRequest), NodeId} ^ byte_of(request, 6), 56'h0});
+    check(byte_of(request, 6) == {2'(KindRequest), NodeId}, "payload byte 6 not built");
+    send(request);
+    repeat (8) send(IdlePkt);
+    wait_drained(2);
+    check(dl_state[1] == DelinSync, $sformatf("trial %0d: output stream not in SYNC", trial));
+  end
+  set_local(16'h8002, 32'h0000_0607);
+  finish_checks(1'b1);
+endtask
+
 // Every conversion with good checks, and every insertion, carries the
 // CRC-16 of the bytes seen
 task automatic test_fresh_check();

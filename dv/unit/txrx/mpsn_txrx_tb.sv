@@ -41,6 +41,7 @@ module mpsn_txrx_tb;
   logic                       stale;
   logic                       unserved;
   logic                       sync_lost;
+  logic         [        3:0] delta_cfg;
 
   initial clk = 1'b0;
   always #1.111 clk = ~clk;
@@ -63,7 +64,7 @@ module mpsn_txrx_tb;
       .rst_ni     (rst_n),
       .rx_data_i  (rx_data),
       .alpha_i    (AlphaDefault),
-      .delta_i    (DeltaDefault),
+      .delta_i    (delta_cfg),
       .tag_view_i (tag_view),
       .evt_valid_o(evt_valid),
       .evt_o      (evt),
@@ -748,15 +749,8 @@ module mpsn_txrx_tb;
     end
   endtask
 
-  task automatic run_false_phase();
-    int slip_index;
-    int first;
-    rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n   = 1'b1;
-    fp_sent = 0;
-
-    // Receiver reports: only unserved events with a header that was sent
+  // Receiver reports: only unserved events with a header that was sent
+  task automatic fp_monitor();
     fork
       forever begin
         @(posedge clk);
@@ -778,6 +772,16 @@ module mpsn_txrx_tb;
         cycle++;
       end
     join_none
+  endtask
+
+  task automatic run_false_phase();
+    int slip_index;
+    int first;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n   = 1'b1;
+    fp_sent = 0;
+    fp_monitor();
 
     // From reset
     repeat (30) fp_packet(-1);
@@ -811,6 +815,54 @@ module mpsn_txrx_tb;
         fail($sformatf("byte %0d dropped: %0d bad or stale packets framed after SYNC returned",
                        position, bad_after));
       end
+    end
+    if (rx_state != DelinSync) fail("receiver not in SYNC at the end");
+  endtask
+
+  // ===========================================================================
+  // A packet that starts as the lock moves
+  // ===========================================================================
+
+  // At DELTA 1, seven bytes of garbage between two packets put the packets
+  // seven bytes later. The old phase fails at its second bad header, when
+  // the new phase is ready, and the lock moves in the cycle that byte 0 of
+  // the second packet after the garbage arrives.
+  task automatic run_move_start();
+    int moved_at_first;
+    int start_index;
+    rst_n     = 1'b0;
+    delta_cfg = 4'd1;
+    repeat (5) @(negedge clk);
+    rst_n   = 1'b1;
+    fp_sent = 0;
+    fp_monitor();
+    moved_at_first = 0;
+    fork
+      forever begin
+        @(posedge clk);
+        #0.1;
+        if (u_rx.lock_moved && u_rx.byte_index == '0) moved_at_first++;
+      end
+    join_none
+
+    repeat (12) fp_packet(-1);
+    for (int trial = 0; trial < 6; trial++) begin
+      repeat (7) begin
+        @(negedge clk);
+        rx_data = 8'hA5;
+      end
+      start_index = fp_sent + 1;
+      repeat (8) fp_packet(-1);
+      if (!fp_reported.exists(start_index)) begin
+        fail($sformatf("trial %0d: the packet that starts as the lock moves was not framed",
+                       trial));
+      end
+      for (int n = start_index + 1; n < fp_sent - 1; n++) begin
+        if (!fp_reported.exists(n)) fail($sformatf("trial %0d: packet %0d not framed", trial, n));
+      end
+    end
+    if (moved_at_first != 6) begin
+      fail($sformatf("the lock moved at byte 0 of a packet %0d times in 6 trials", moved_at_first));
     end
     if (rx_state != DelinSync) fail("receiver not in SYNC at the end");
   endtask
@@ -850,10 +902,12 @@ module mpsn_txrx_tb;
     pkt = '0;
     flush = 1'b0;
     rx_data = '0;
+    delta_cfg = DeltaDefault;
     check_model();
 
-    if ($test$plusargs("FALSE_PHASE")) begin
-      run_false_phase();
+    if ($test$plusargs("FALSE_PHASE") || $test$plusargs("MOVE_START")) begin
+      if ($test$plusargs("MOVE_START")) run_move_start();
+      else run_false_phase();
       if (errors == 0) begin
         $display("TEST PASSED");
       end else begin
