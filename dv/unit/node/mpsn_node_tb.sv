@@ -70,13 +70,16 @@ module mpsn_node_tb;
     forever #(CorePeriod / 2) clk = !clk;
   end
 
-  // The instrument clock holds its level while stopped
+  // The instrument clock holds its level while stopped. A test may change
+  // its half period.
+  int inst_half = InstPeriod / 2;
+
   initial begin
     inst_clk = 1'b0;
     inst_run = 1'b1;
     #1300;
     forever begin
-      #(InstPeriod / 2);
+      #(inst_half);
       if (inst_run) begin
         inst_clk = !inst_clk;
       end
@@ -326,6 +329,7 @@ module mpsn_node_tb;
   int         held_addr;
   word_t      held_wdata;
   int         inst_accesses;
+  time        ack_time;
 
   function automatic word_t inst_value(int addr);
     return inst_regs.exists(addr) ? inst_regs[addr] : 32'h0;
@@ -357,6 +361,7 @@ module mpsn_node_tb;
         check((inst_write == held_write) && (int'(inst_addr) == held_addr),
               "instrument request changed in its acknowledge cycle");
         inst_accesses++;
+        ack_time = $time;
         if (held_write) begin
           inst_regs[held_addr] = held_wdata;
           write_log.push_back('{held_addr, held_wdata, cycle});
@@ -1462,6 +1467,12 @@ module mpsn_node_tb;
     items.push_back(it);
   endtask
 
+  // Time of the core edge that takes byte 0 of each boundary at the lock, by
+  // its input cycle, and whether the last header at the lock was good there
+  bit  timing_on;
+  time boundary_time[int];
+  bit  boundary_ok  [int];
+
   // One input byte, called in the cycle it is driven
   task automatic input_byte(byte_t b, int c);
     bit boundary;
@@ -1488,6 +1499,10 @@ module mpsn_node_tb;
       cur_open = 1'b0;
     end
     if (boundary) begin
+      if (timing_on) begin
+        boundary_time[c] = $time + CorePeriod / 2;
+        boundary_ok[c]   = dl_lock_good[0];
+      end
       cur_open      = 1'b1;
       cur_n         = 0;
       cur_c0        = c;
@@ -2258,6 +2273,7 @@ module mpsn_node_tb;
       "lock_move":        test_lock_move();
       "move_later":       test_move_later();
       "move_insert":      test_move_insert();
+      "insert_timing":    test_insert_timing();
       "fresh_check":      test_fresh_check();
       "counters":         test_counters();
       default:   check(1'b0, {"unknown test ", test_name});

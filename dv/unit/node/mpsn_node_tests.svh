@@ -1907,6 +1907,80 @@ task automatic test_move_insert();
   finish_checks(1'b1);
 endtask
 
+// ===========================================================================
+// Insertion timing
+// ===========================================================================
+
+// Core cycles from the acknowledge, the instrument edge that samples
+// inst_ack_i high, to the core edge that takes byte 0 of the first boundary
+// an inserted FINAL may use
+localparam int InsertAfter = 10;
+
+// One write at a time, each with its own access time and instrument clock
+// period, so the acknowledge falls at every offset from the boundaries. The
+// FINAL takes the first boundary with a good last header whose byte 0
+// arrives InsertAfter or more core cycles after the acknowledge.
+task automatic test_insert_timing();
+  hdr_t  h;
+  obs_t  o;
+  word_t record;
+  int    rest;
+  int    mark;
+  real   used_least;
+  real   passed_most;
+  sync_host(0, 7'd0, 7'd0, record);
+  used_least  = 1.0e6;
+  passed_most = -1.0;
+  for (int n = 0; n < 200; n++) begin
+    int  used_cycle;
+    real used;
+    inst_half = $urandom_range(InstPeriod, InstPeriod / 4);
+    ack_min   = $urandom_range(12, 0);
+    ack_max   = ack_min;
+    drain_queued(rest);
+    repeat ($urandom_range(3, 1)) send(IdlePkt);
+    wait_drained(0);
+    boundary_time.delete();
+    boundary_ok.delete();
+    timing_on = 1'b1;
+    h = req_hdr(0, PktWrite, 16'(16'h0500 + n), 1'b0, next_seq[0]);
+    next_seq[0]++;
+    mark = observed.size();
+    send_logged(h, 32'h0500_0000 + n, '0);
+    expect_answer($sformatf("write %0d", n), h, mark, 1'b1, NodeOk, 1'b0, '0, 1'b0, o);
+    timing_on = 1'b0;
+    check(o.inserted, $sformatf("write %0d: FINAL not inserted", n));
+    used_cycle = o.cycle - Latency;
+    check(boundary_time.exists(used_cycle), $sformatf("write %0d: FINAL not at a boundary", n));
+    if (!o.inserted || !boundary_time.exists(used_cycle)) begin
+      continue;
+    end
+    used = (real'(boundary_time[used_cycle]) - real'(ack_time)) / CorePeriod;
+    used_least = (used < used_least) ? used : used_least;
+    check(used >= InsertAfter, $sformatf(
+          "write %0d: FINAL inserted at a boundary %.2f core cycles after the acknowledge", n, used));
+    foreach (boundary_time[c]) begin
+      real passed;
+      passed = (real'(boundary_time[c]) - real'(ack_time)) / CorePeriod;
+      if ((c < used_cycle) && boundary_ok[c] && (passed > 0.0)) begin
+        passed_most = (passed > passed_most) ? passed : passed_most;
+        check(passed < InsertAfter, $sformatf(
+              "write %0d: boundary %.2f core cycles after the acknowledge passed over", n, passed));
+      end
+    end
+  end
+  $display("NOTE    boundaries used from %.2f core cycles after the acknowledge, passed over up to %.2f",
+           used_least, passed_most);
+  check(used_least < InsertAfter + 1, $sformatf(
+        "no FINAL used a boundary within a cycle of %0d core cycles", InsertAfter));
+  check(passed_most > InsertAfter - 1, $sformatf(
+        "no boundary within a cycle below %0d core cycles passed over", InsertAfter));
+  inst_half = InstPeriod / 2;
+  ack_min   = 0;
+  ack_max   = 3;
+  finish_checks(1'b1);
+endtask
+
 // Every conversion with good checks, and every insertion, carries the
 // CRC-16 of the bytes seen
 task automatic test_fresh_check();
