@@ -326,6 +326,14 @@ The first header is checked once five bytes have arrived after reset. The deline
 five bytes in a shift register and checks the header ending at every byte,
 so each byte phase is checked once every 16 cycles.
 
+Beside the count of bad headers at the lock, a failing flag records that
+the last bad header there ended a short run, so a good header that the data
+forms at the old phase after a slip cannot hold a failing lock. In the cycle
+of ``lock_moved_o`` the byte index already counts from the new lock, but the
+byte of the cycle before was counted from the old one. The node holds that
+byte in its first stage and the receiver has already taken it, and neither
+starts a packet on it.
+
 Budgets
 =======
 

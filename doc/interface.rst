@@ -287,24 +287,30 @@ rules below.
 * In SYNC the locked phase keeps a count of consecutive bad headers. At
   ALPHA bad headers the delineator returns to HUNT (or PRESYNC), the
   counts of the other phases kept.
-* In SYNC, when the locked phase has two or more consecutive bad headers and
-  another phase has a count of at least DELTA, the lock moves to that phase.
-  The rule is checked at every header: either another phase reaches DELTA
-  while the lock has two or more bad headers in a row, or the lock's second
-  bad header finds a phase already at DELTA, and the lock then moves to the
-  next such phase in byte order. A single header error never moves the lock,
-  and where a move and ALPHA apply at once the move wins.
+* A lock whose phase has a count above DELTA, or of 15, is held. A bad
+  header at the locked phase that ends a count of DELTA or less, none
+  included, makes the lock failing, and it stays failing until the count of
+  its phase passes DELTA or reaches 15 again.
+* A failing lock moves to another phase whose count is at least DELTA. At
+  its own bad header it moves to the next such phase in byte order, and
+  otherwise at the first good header of another phase that leaves the count
+  of that phase at DELTA or more. A single header error of a held lock never
+  moves it, and where a move and ALPHA apply at once the move wins.
+* A lock move acts from the second byte after the HEC byte whose check
+  moved it, and the byte between continues a packet of the old phase but
+  starts none at either phase.
 * The counts of every phase keep running in every state.
 
 ALPHA and DELTA come from registers with defaults 7 and 6 and a range of 1
-to 15. After a garbage burst or a dropped or duplicated byte ends, the
-receiver is back in SYNC within DELTA+1 packet times (112 bytes at the
-defaults) when the ring carries packets with varying headers. At DELTA 1 a
-false good header inside a payload can hold a wrong lock for one more packet
-time, so the bound is then DELTA+2 packet times. After a dropped or
-duplicated byte, each good header that a payload happens to form at the old
-phase restarts its run of bad headers and adds one packet time, and so does
-each wrong lock that a payload header takes at DELTA 1.
+to 15. After a garbage burst ends, the delineator is back in SYNC at the
+phase of the packets within DELTA+1 packet times (112 bytes at the
+defaults). After a dropped or duplicated byte the same bound holds at DELTA
+2 and above. At DELTA 1 a held lock fails only at its second bad header
+after the slip, and the delineator is back within 34 bytes of the slip.
+Good headers that the data forms at a false phase can delay the return past
+these bounds. At DELTA 1 a single one can take or hold the lock, at DELTA 2
+one at the old phase just after a slip can hold it, and otherwise it takes
+a run of DELTA or more at one phase.
 
 A node forwards every byte in every state. It converts and answers requests
 only in SYNC, and inserts a packet only while the last header at the locked
@@ -505,7 +511,12 @@ Queue and insertion
 Each host has one queue entry in the node. The bridge serves the entries
 one access at a time, oldest first. When an access completes the node sets
 the record done with the response and inserts a FINAL response, built with
-fresh check bytes, at the next packet boundary at the locked phase.
+fresh check bytes, at the first packet boundary at the locked phase whose
+byte 0 reaches the node at least 10 core cycles after the acknowledge (the
+rising edge of ``inst_clk_i`` that samples ``inst_ack_i`` high), later while
+a request of the same host is between its decision and commit, and never at
+the boundary at which an insertion ends, even when the buffer has drained
+there.
 
 A packet that arrives while a response is being inserted enters the 16-byte
 insertion buffer, which adds 16 cycles to the forwarding latency of every

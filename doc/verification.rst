@@ -47,7 +47,8 @@ Testbench               Tests                        Coverage
                                                      late and unserved answers, fail-fast, reset, throughput on 64 nodes
 ``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets
 ``dv/unit/txrx``        ``txrx_*``                   transmitter to receiver through a corrupting ring, recovery manager
-``dv/unit/delin``       ``delin_*``                  delineation from HUNT, garbage, slips, lock moves and non-default ALPHA, DELTA
+``dv/unit/delin``       ``delin_*``                  delineation from HUNT, garbage, slips, lock moves and non-default ALPHA, DELTA,
+                                                     and sweeps of the resynchronization bound at every DELTA
 ``dv/unit/apb``         ``apb_*``                    APB decode, descriptors, completion FIFO and reservation, CSR block
 ``dv/unit/tap``         ``tap_*``                    TAP state machine, PACKET register, crossings, core and TAP resets
 ``dv/unit/seq``         ``seq_*``                    sequencer list, fences, skips, abort, completion queue, reduced build
@@ -426,10 +427,14 @@ that measured each are listed below.
      - passed for each code through each host, without injected errors,
        worst figures under Completion Latency
      - ``make test TESTS="tb_latency_refused tb_latency_deadline tb_not_sent_ring_down"``
-   * - back in SYNC within DELTA+1 packet times (112 bytes)
-     - controller 89 to 95 bytes, nodes 96 bytes, delineator alone at most
-       102 bytes
-     - ``make test TESTS="tb_delin node_delin delin_1"``
+   * - back in SYNC within DELTA+1 packet times after a garbage burst,
+       DELTA 2 to 15
+     - met in 900 bursts at each DELTA, worst 16 x DELTA + 7 bytes, and at
+       DELTA 6 controller 89 to 95 bytes, nodes 96 bytes
+     - ``make test TESTS="delin_sweep_bursts tb_delin node_delin"``
+   * - the same at DELTA 1 (32 bytes)
+     - missed in 10 of 6,000 bursts, worst 41 bytes (Known Issues)
+     - ``make test TESTS=delin_sweep_delta1``
    * - poll timeout no earlier than programmed and at most one interval late
      - 0.27 to 0.97 ticks late
      - ``make test TESTS=tb_poll_timeout``
@@ -772,7 +777,9 @@ Known Issues
 ============
 
 Every failing test, missed target and known weakness of the network is
-listed below with its reason. No test of the network fails. Those of the
+listed below with its reason. Of the network's tests only
+``delin_sweep_delta1`` and ``delin_sweep_slips`` fail, both of class
+known-ci, for the reasons given below. Those of the
 wavelength-lock controller and of the safety monitor are listed in their
 verification documents, section Known Issues.
 
@@ -826,6 +833,20 @@ verification documents, section Known Issues.
        blocks are left out because every point they hit was hit by the tests
        that stay, which saves those builds. Every left-out test runs in
        ``make test``.
+   * - Resynchronization at DELTA 1
+     - The requirement's DELTA+1 packet times after a garbage burst is
+       missed at DELTA 1 in 10 of 6,000 bursts of ``delin_sweep_delta1``,
+       worst 41 bytes against 32. One good header that the data forms at a
+       false phase reaches DELTA 1, so it can take the lock, or hold a lock
+       taken during the burst, until that phase's next bad header. The test
+       is of class known-ci.
+   * - Resynchronization after a slip
+     - The requirements give no bound for a dropped or duplicated byte. The
+       specification's bound (DELTA+1 packet times, 34 bytes at DELTA 1) is
+       passed in 25 of 900 slips at DELTA 1 in ``delin_sweep_slips``, worst
+       49 bytes, and met at DELTA 2 to 15 in that run. At DELTA 2 a good
+       header that the data forms at the old phase just after a slip can
+       also hold the lock past it. The test is of class known-ci.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet

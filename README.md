@@ -250,7 +250,9 @@ of this release.
 | Acknowledged 32-bit writes per ring, four 64-node rings loaded through APB | 20 M/s per ring | 21.1 to 21.5 M/s per ring, 85.0 M/s together | `make test-long TESTS=tb_throughput` |
 | Transactions at one corrupted byte in 10,000 on every ring | each ends once, within its budget plus two round trips | passed on three seeds, every completion checked, worst 4,364 cycles | `make test TESTS="tb_errors tb_errors_2 tb_errors_3"` |
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
-| Back in SYNC after a garbage burst or byte slip | DELTA+1 packet times (112 bytes) | controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="tb_delin node_delin"` |
+| Back in SYNC after a garbage burst, DELTA 2 to 15 | DELTA+1 packet times (112 bytes at DELTA 6) | met in 900 bursts at each DELTA, worst 16 x DELTA + 7 bytes; at DELTA 6 controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="delin_sweep_bursts tb_delin node_delin"` |
+| Back in SYNC after a garbage burst, DELTA 1 | DELTA+1 packet times (32 bytes) | missed in 10 of 6,000 bursts, worst 41 bytes | `make test TESTS=delin_sweep_delta1` |
+| Back in SYNC after a dropped or duplicated byte | none in the requirements | DELTA 2 to 15 within DELTA+1 packet times in 900 slips at each DELTA, worst 46 bytes at DELTA 2 and 16 x DELTA + 7 bytes above; DELTA 1 past the specified 34 bytes in 25 of 900 slips, worst 49 bytes | `make test TESTS=delin_sweep_slips` |
 | Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
 | Unit and top-level tests of the four blocks | all pass | 345 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor, 69 of the converter sequencer) | `make test` |
 | Line and branch coverage of the RTL | 90 % | 98.9 % of lines, 97.9 % of branches of the four blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
@@ -356,6 +358,12 @@ controller in `doc/wlock_verification.rst`, those of the safety monitor in
 `doc/adcseq_verification.rst`, each in section Known Issues. The main ones
 are these:
 
+- At DELTA 1 the requirement to be back in SYNC within DELTA+1 packet
+  times after a garbage burst is missed in about two bursts in a thousand
+  (10 of 6,000, worst 41 bytes against 32), because one good header that the
+  data forms at a false phase is enough to take or hold the lock. After a
+  dropped or duplicated byte at DELTA 1, 25 of 900 slips take longer than
+  the specified 34 bytes, worst 49 bytes.
 - A wavelength-lock resonance jump between FWHM/2 and 7/8 FWHM leaves
   LOCKED by the unlock rule and is pulled back by the servo without a new
   sweep, so it is not re-acquired. The specification's Jump target states
