@@ -70,13 +70,16 @@ module mpsn_node_tb;
     forever #(CorePeriod / 2) clk = !clk;
   end
 
-  // The instrument clock holds its level while stopped
+  // The instrument clock holds its level while stopped. A test may change
+  // its half period.
+  int inst_half = InstPeriod / 2;
+
   initial begin
     inst_clk = 1'b0;
     inst_run = 1'b1;
     #1300;
     forever begin
-      #(InstPeriod / 2);
+      #(inst_half);
       if (inst_run) begin
         inst_clk = !inst_clk;
       end
@@ -331,6 +334,7 @@ module mpsn_node_tb;
   int         held_addr;
   word_t      held_wdata;
   int         inst_accesses;
+  time        ack_time;
 
   function automatic word_t inst_value(int addr);
     return inst_regs.exists(addr) ? inst_regs[addr] : 32'h0;
@@ -362,6 +366,7 @@ module mpsn_node_tb;
         check((inst_write == held_write) && (int'(inst_addr) == held_addr),
               "instrument request changed in its acknowledge cycle");
         inst_accesses++;
+        ack_time = $time;
         if (held_write) begin
           inst_regs[held_addr] = held_wdata;
           write_log.push_back('{held_addr, held_wdata, cycle});
@@ -1017,6 +1022,8 @@ module mpsn_node_tb;
   int    dl_state    [2];
   int    dl_lock     [2];
   int    dl_bad      [2];
+  bit    dl_failing  [2];
+  bit    dl_moved    [2];
   bit    dl_lock_good[2];
 
   task automatic dl_reset(int k);
@@ -1030,8 +1037,15 @@ module mpsn_node_tb;
     dl_state[k]     = DelinHunt;
     dl_lock[k]      = -1;
     dl_bad[k]       = 0;
+    dl_failing[k]   = 1'b0;
+    dl_moved[k]     = 1'b0;
     dl_lock_good[k] = 1'b0;
   endtask
+
+  // A run of more than DELTA good headers, or of 15, holds the lock
+  function automatic bit dl_held(int run, int delta);
+    return (run > delta) || (run == 15);
+  endfunction
 
   task automatic dl_step(int k, byte_t b, int index, int alpha, int delta);
     logic [39:0] header;
@@ -1039,6 +1053,7 @@ module mpsn_node_tb;
     bit          any_good;
     int          phase;
     int          best;
+    int          run_before;
     for (int i = 0; i < 5; i++) begin
       dl_window[k][i] = dl_window[k][i+1];
     end
@@ -1047,6 +1062,8 @@ module mpsn_node_tb;
     good   = hec_calc(header) == dl_window[k][5];
     phase  = (index - 5) & 15;
     dl_last[k][phase] = good;
+    dl_moved[k]       = 1'b0;
+    run_before        = dl_count[k][phase];
     if (good) begin
       if (dl_count[k][phase] < 15) begin
         dl_count[k][phase]++;
@@ -1055,37 +1072,46 @@ module mpsn_node_tb;
       dl_count[k][phase] = 0;
     end
 
+    // A failing lock moves at its bad header to the next phase at DELTA in
+    // byte order, or later at a good header that leaves a phase at DELTA
     if (dl_state[k] == DelinSync) begin
       if (phase == dl_lock[k]) begin
         dl_lock_good[k] = good;
         if (good) begin
-          dl_bad[k] = 0;
+          dl_bad[k]     = 0;
+          dl_failing[k] = dl_failing[k] && !dl_held(dl_count[k][phase], delta);
         end else begin
           dl_bad[k]++;
+          dl_failing[k] = !dl_held(run_before, delta);
           if (k == 0) begin
             m_hec_errors++;
           end
-        end
-      end
-      // Lock moves to the phase with the oldest qualifying check
-      if ((dl_bad[k] >= 2) && (dl_bad[k] < alpha)) begin
-        best = -1;
-        for (int back = 15; back >= 0; back--) begin
-          int q;
-          q = (phase - back) & 15;
-          if ((best < 0) && (q != dl_lock[k]) && (dl_count[k][q] >= delta)) begin
-            best = q;
+          best = -1;
+          for (int step = 1; step < 16; step++) begin
+            int q;
+            q = (phase + step) & 15;
+            if ((best < 0) && dl_failing[k] && (dl_count[k][q] >= delta)) begin
+              best = q;
+            end
+          end
+          if (best >= 0) begin
+            dl_lock[k]      = best;
+            dl_bad[k]       = 0;
+            dl_failing[k]   = 1'b0;
+            dl_moved[k]     = 1'b1;
+            dl_lock_good[k] = 1'b1;
+          end else if (dl_bad[k] >= alpha) begin
+            dl_lock[k]    = -1;
+            dl_bad[k]     = 0;
+            dl_failing[k] = 1'b0;
           end
         end
-        if (best >= 0) begin
-          dl_lock[k]      = best;
-          dl_bad[k]       = 0;
-          dl_lock_good[k] = 1'b1;
-        end
-      end
-      if (dl_bad[k] >= alpha) begin
-        dl_lock[k] = -1;
-        dl_bad[k]  = 0;
+      end else if (good && (dl_count[k][phase] >= delta) && dl_failing[k]) begin
+        dl_lock[k]      = phase;
+        dl_bad[k]       = 0;
+        dl_failing[k]   = 1'b0;
+        dl_moved[k]     = 1'b1;
+        dl_lock_good[k] = 1'b1;
       end
     end
     if ((dl_state[k] == DelinSync) && (dl_lock[k] < 0)) begin
@@ -1482,6 +1508,12 @@ module mpsn_node_tb;
     items.push_back(it);
   endtask
 
+  // Time of the core edge that takes byte 0 of each boundary at the lock, by
+  // its input cycle, and whether the last header at the lock was good there
+  bit  timing_on;
+  time boundary_time[int];
+  bit  boundary_ok  [int];
+
   // One input byte, called in the cycle it is driven
   task automatic input_byte(byte_t b, int c);
     bit boundary;
@@ -1497,9 +1529,10 @@ module mpsn_node_tb;
       end
       return;
     end
-    // A conversion is followed to its byte 15 whatever the delineator does
+    // A conversion is followed to its byte 15 whatever the delineator does.
+    // The byte after the HEC whose check moved the lock starts no packet.
     boundary = (dl_state[0] == DelinSync) && ((c & 15) == dl_lock[0]) &&
-        !(cur_open && cur_convert);
+        !(cur_open && cur_convert) && !dl_moved[0];
     if (cur_open && boundary) begin
       for (int i = 0; i < cur_n; i++) begin
         push_loose(byte_of(cur_raw, i), cur_c0 + i);
@@ -1507,6 +1540,10 @@ module mpsn_node_tb;
       cur_open = 1'b0;
     end
     if (boundary) begin
+      if (timing_on) begin
+        boundary_time[c] = $time + CorePeriod / 2;
+        boundary_ok[c]   = dl_lock_good[0];
+      end
       cur_open      = 1'b1;
       cur_n         = 0;
       cur_c0        = c;
@@ -2280,6 +2317,9 @@ module mpsn_node_tb;
       "hdr_twice":        test_hdr_twice();
       "payload_twice":    test_payload_twice();
       "lock_move":        test_lock_move();
+      "move_later":       test_move_later();
+      "move_insert":      test_move_insert();
+      "insert_timing":    test_insert_timing();
       "fresh_check":      test_fresh_check();
       "counters":         test_counters();
       "reset_cut":        test_reset_cut();

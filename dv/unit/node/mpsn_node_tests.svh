@@ -1930,6 +1930,200 @@ task automatic test_lock_move();
   finish_checks(1'b1);
 endtask
 
+// ===========================================================================
+// Lock moves to a later phase
+// ===========================================================================
+
+// Lets the bytes queued reach the node, then the packets after them
+task automatic wait_drained(int packets);
+  while (drive_q.size() > 0) begin
+    @(negedge clk);
+  end
+  wait_cycles(16 * packets);
+endtask
+
+// The lock moves at the old phase's second bad header to a phase one to
+// five bytes later, whose header check then meets a packet of the old phase
+task automatic test_move_later();
+  hdr_t       h;
+  pkt_bytes_t request;
+  pkt_bytes_t previous;
+  byte_t      junk     [2];
+  int         rest;
+
+  // One byte of an idle sent twice, at each position, at DELTA 1
+  set_local(16'h8002, 32'h0000_0107);
+  for (int position = 0; position < 16; position++) begin
+    drain_queued(rest);
+    repeat (4) send(IdlePkt);
+    for (int i = 0; i < 16; i++) begin
+      drive_q.push_back(byte_of(IdlePkt, i));
+      if (i == position) begin
+        drive_q.push_back(byte_of(IdlePkt, i));
+      end
+    end
+    repeat (6) send(IdlePkt);
+    wait_drained(2);
+    check(dl_state[0] == DelinSync, $sformatf("byte %0d sent twice: input model not in SYNC",
+                                              position));
+  end
+
+  // Two bytes of garbage, then requests to another node of which one forms
+  // a good header at the old phase, tried in each of nine places
+  set_local(16'h8002, 32'h0000_0607);
+  for (int place = 0; place < 9; place++) begin
+    drain_queued(rest);
+    repeat (8) send(IdlePkt);
+    junk[0] = 8'($urandom());
+    junk[1] = 8'($urandom());
+    drive_q.push_back(junk[0]);
+    drive_q.push_back(junk[1]);
+    previous[15:0] = {junk[0], junk[1]};
+    for (int k = 0; k < 9; k++) begin
+      h = make_hdr(KindRequest, NodeId + 6'd1, 4'($urandom()), 2'd0, PktWrite, 1'b0,
+                   7'($urandom()), 16'($urandom()));
+      if (k == place) begin
+        h.addr[15:8] = hec_calc({previous[15:0], h[39:16]});
+      end
+      request = build(h, {$urandom(), 32'h0});
+      send(request);
+      previous = request;
+    end
+    repeat (12) send(IdlePkt);
+    wait_drained(2);
+    check(dl_state[0] == DelinSync, $sformatf("false header in request %0d: input model not in SYNC",
+                                              place));
+  end
+  finish_checks(1'b1);
+endtask
+
+// A FINAL that waits while the old lock fails is inserted at a boundary of
+// the new phase, after the lock has moved there
+task automatic test_move_insert();
+  hdr_t       h;
+  obs_t       o;
+  word_t      record;
+  pkt_bytes_t request;
+  int         rest;
+  int         mark;
+  sync_host(0, 7'd0, 7'd0, record);
+  set_local(16'h8002, 32'h0000_060F);
+  for (int wait_edges = 4; wait_edges <= 24; wait_edges++) begin
+    ack_min = wait_edges;
+    ack_max = wait_edges;
+    drain_queued(rest);
+    repeat (4) send(IdlePkt);
+    h = req_hdr(0, PktWrite, 16'(16'h0400 + wait_edges), 1'b0, next_seq[0]);
+    next_seq[0]++;
+    mark = observed.size();
+    send_logged(h, 32'h0400_0000 + wait_edges, '0);
+    garbage(10);
+    repeat (10) send(IdlePkt);
+    expect_answer($sformatf("write with %0d wait edges", wait_edges), h, mark, 1'b1, NodeOk,
+                  1'b0, '0, 1'b0, o);
+    check(o.inserted, $sformatf("write with %0d wait edges: FINAL not inserted", wait_edges));
+    wait_drained(4);
+    check(dl_state[1] == DelinSync, $sformatf(
+          "write with %0d wait edges: output stream not in SYNC", wait_edges));
+  end
+  ack_min = 0;
+  ack_max = 3;
+
+  // Nor does a conversion start on the byte after the move, here a payload
+  // byte of the new phase that reads as byte 0 of a request to this node
+  for (int trial = 0; trial < 4; trial++) begin
+    drain_queued(rest);
+    repeat (4) send(IdlePkt);
+    garbage(10);
+    repeat (5) send(IdlePkt);
+    h       = make_hdr(KindRequest, NodeId + 6'd2, 4'($urandom()), 2'd1, PktRead, 1'b0,
+                       7'($urandom()), 16'($urandom()));
+    request = build(h, '0);
+    request = build(h, {{2'(KindRequest), NodeId} ^ byte_of(request, 6), 56'h0});
+    check(byte_of(request, 6) == {2'(KindRequest), NodeId}, "payload byte 6 not built");
+    send(request);
+    repeat (8) send(IdlePkt);
+    wait_drained(2);
+    check(dl_state[1] == DelinSync, $sformatf("trial %0d: output stream not in SYNC", trial));
+  end
+  set_local(16'h8002, 32'h0000_0607);
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
+// Insertion timing
+// ===========================================================================
+
+// Core cycles from the acknowledge, the instrument edge that samples
+// inst_ack_i high, to the core edge that takes byte 0 of the first boundary
+// an inserted FINAL may use
+localparam int InsertAfter = 10;
+
+// One write at a time, each with its own access time and instrument clock
+// period, so the acknowledge falls at every offset from the boundaries. The
+// FINAL takes the first boundary with a good last header whose byte 0
+// arrives InsertAfter or more core cycles after the acknowledge.
+task automatic test_insert_timing();
+  hdr_t  h;
+  obs_t  o;
+  word_t record;
+  int    rest;
+  int    mark;
+  real   used_least;
+  real   passed_most;
+  sync_host(0, 7'd0, 7'd0, record);
+  used_least  = 1.0e6;
+  passed_most = -1.0;
+  for (int n = 0; n < 200; n++) begin
+    int  used_cycle;
+    real used;
+    inst_half = $urandom_range(InstPeriod, InstPeriod / 4);
+    ack_min   = $urandom_range(12, 0);
+    ack_max   = ack_min;
+    drain_queued(rest);
+    repeat ($urandom_range(3, 1)) send(IdlePkt);
+    wait_drained(0);
+    boundary_time.delete();
+    boundary_ok.delete();
+    timing_on = 1'b1;
+    h = req_hdr(0, PktWrite, 16'(16'h0500 + n), 1'b0, next_seq[0]);
+    next_seq[0]++;
+    mark = observed.size();
+    send_logged(h, 32'h0500_0000 + n, '0);
+    expect_answer($sformatf("write %0d", n), h, mark, 1'b1, NodeOk, 1'b0, '0, 1'b0, o);
+    timing_on = 1'b0;
+    check(o.inserted, $sformatf("write %0d: FINAL not inserted", n));
+    used_cycle = o.cycle - Latency;
+    check(boundary_time.exists(used_cycle), $sformatf("write %0d: FINAL not at a boundary", n));
+    if (!o.inserted || !boundary_time.exists(used_cycle)) begin
+      continue;
+    end
+    used = (real'(boundary_time[used_cycle]) - real'(ack_time)) / CorePeriod;
+    used_least = (used < used_least) ? used : used_least;
+    check(used >= InsertAfter, $sformatf(
+          "write %0d: FINAL inserted at a boundary %.2f core cycles after the acknowledge", n, used));
+    foreach (boundary_time[c]) begin
+      real passed;
+      passed = (real'(boundary_time[c]) - real'(ack_time)) / CorePeriod;
+      if ((c < used_cycle) && boundary_ok[c] && (passed > 0.0)) begin
+        passed_most = (passed > passed_most) ? passed : passed_most;
+        check(passed < InsertAfter, $sformatf(
+              "write %0d: boundary %.2f core cycles after the acknowledge passed over", n, passed));
+      end
+    end
+  end
+  $display("NOTE    boundaries used from %.2f core cycles after the acknowledge, passed over up to %.2f",
+           used_least, passed_most);
+  check(used_least < InsertAfter + 1, $sformatf(
+        "no FINAL used a boundary within a cycle of %0d core cycles", InsertAfter));
+  check(passed_most > InsertAfter - 1, $sformatf(
+        "no boundary within a cycle below %0d core cycles passed over", InsertAfter));
+  inst_half = InstPeriod / 2;
+  ack_min   = 0;
+  ack_max   = 3;
+  finish_checks(1'b1);
+endtask
+
 // Every conversion with good checks, and every insertion, carries the
 // CRC-16 of the bytes seen
 task automatic test_fresh_check();
