@@ -242,31 +242,43 @@ flow in `syn/README.rst`.
 ## Measured results
 
 The figures below were measured by the make target named beside each.
-Targets are those of the requirements. Every figure was measured on the RTL
-of this release.
+Targets are those of the requirements. The throughput, error, paired-error,
+poll-timeout and DELTA 6 resynchronization figures, the synthesis, layout and
+netlist-test figures and the figures of the wavelength-lock controller's
+target tests were measured on the final RTL of this release. The following
+were not: the test counts, coverage, cover points, formal proofs, mutants
+and protocol models of the four blocks, the delineator sweeps
+(`delin_sweep_bursts`, `delin_sweep_delta1`, `delin_sweep_slips`) and the
+layouts of the controller's host-side units, which the changes of the final
+RTL do not reach.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Acknowledged 32-bit writes per ring, four 64-node rings loaded through APB | 20 M/s per ring | 21.1 to 21.5 M/s per ring, 85.0 M/s together | `make test-long TESTS=tb_throughput` |
-| Transactions at one corrupted byte in 10,000 on every ring | each ends once, within its budget plus two round trips | passed on three seeds, every completion checked, worst 4,364 cycles | `make test TESTS="tb_errors tb_errors_2 tb_errors_3"` |
-| The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 279 to 300 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
-| Back in SYNC after a garbage burst, DELTA 2 to 15 | DELTA+1 packet times (112 bytes at DELTA 6) | met in 900 bursts at each DELTA, worst 16 x DELTA + 7 bytes; at DELTA 6 controller 89 to 95 bytes, nodes 96 bytes | `make test TESTS="delin_sweep_bursts tb_delin node_delin"` |
+| Acknowledged 32-bit writes per ring, four 64-node rings loaded through APB | 20 M/s per ring | 20.8 to 21.2 M/s per ring, 84.0 M/s together | `make test-long TESTS=tb_throughput` |
+| Transactions at one corrupted byte in 10,000 on every ring | each ends once, within its budget plus two round trips | passed on three seeds, every completion checked, worst 4,360 cycles | `make test TESTS="tb_errors tb_errors_2 tb_errors_3"` |
+| The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 267 to 299 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
+| Back in SYNC after a garbage burst, DELTA 2 to 15 | DELTA+1 packet times (112 bytes at DELTA 6) | met in 900 bursts at each DELTA, worst 16 x DELTA + 7 bytes; at DELTA 6 controller 93 to 95 bytes, nodes 96 bytes | `make test TESTS="delin_sweep_bursts tb_delin node_delin"` |
 | Back in SYNC after a garbage burst, DELTA 1 | DELTA+1 packet times (32 bytes) | missed in 10 of 6,000 bursts, worst 41 bytes | `make test TESTS=delin_sweep_delta1` |
 | Back in SYNC after a dropped or duplicated byte | none in the requirements | DELTA 2 to 15 within DELTA+1 packet times in 900 slips at each DELTA, worst 46 bytes at DELTA 2 and 16 x DELTA + 7 bytes above; DELTA 1 past the specified 34 bytes in 25 of 900 slips, worst 49 bytes | `make test TESTS=delin_sweep_slips` |
-| Poll timeout | no earlier than programmed, at most one interval late | 0.27 to 0.97 ticks late | `make test TESTS=tb_poll_timeout` |
+| Poll timeout | no earlier than programmed, at most one interval late | none early; 0.27 to 0.97 ticks late at `TICK_DIV` 37 to 1,000, counted from the first read, and 12 cycles late at `TICK_DIV` 3, counted from the push | `make test TESTS=tb_poll_timeout` |
 | Unit and top-level tests of the four blocks | all pass | 345 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor, 69 of the converter sequencer) | `make test` |
 | Line and branch coverage of the RTL | 90 % | 98.9 % of lines, 97.9 % of branches of the four blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
 | Cover points of the test plan | every point hit or waived with a reason | all 86 hit | `make coverage` |
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
-| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +43.6 ps worst setup slack, two equal runs | `make synth-mpsn_ctrl` |
-| Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,119 cycles checked | `make gl-ctrl` |
+| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | missed, -9.9 ps worst setup slack in two equal runs, on a path into the fault log's overflow count | `make synth-mpsn_ctrl`, `make gl-ctrl` |
+| Synthesis of `mpsn_node`, slow corner | 2222 ps | +185.4 ps worst setup slack | `make synth-mpsn_node` |
+| Layout of the node, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +539.2/+973.3 ps, hold +23.0/+19.0 ps, crossings +1882.7/+2071.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_node` |
+| Layout of one ring controller, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +239.3/+822.4 ps, hold +55.9/+25.1 ps, routed netlist proved equal | `make pnr-unit-mpsn_ring_ctrl` |
+| Synthesized and routed node from unknown state, node test | outputs known from reset, test passes | passed on both netlists | `make pnr-gl-mpsn_node`, `make pnr-gl-routed-mpsn_node` |
+| Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,135 cycles checked | `make gl-ctrl` |
 
-The wavelength-lock controller's figures were measured on the RTL of this
-release, each by the make target named beside it. Targets are those of its
-specification, and the closed-loop figures are taken on the testbench's ring
-model with the reset profile.
+The wavelength-lock controller's figures were measured on the final RTL of
+this release, each by the make target named beside it, apart from coverage,
+cover points, formal proofs and mutants, which were not measured on it.
+Targets are those of its specification, and the closed-loop figures are
+taken on the testbench's ring model with the reset profile.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -285,8 +297,8 @@ model with the reset profile.
 | Cover points | every point hit or waived with a reason | 129 of 130 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | all proved | 4 unbounded proofs (6 tasks) and 4 cover tasks pass | `make formal` |
 | Mutants | all killed, at most two waived | 15 of 15 killed (M39 to M53) | `make mutants` |
-| Full-size synthesis, slow corner | 2222 ps | +21.2 ps worst setup slack, two equal runs | `make synth-mpsn_wlock` |
-| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +198.9/+327.1 ps, hold +55.6/+11.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
+| Full-size synthesis, slow corner | 2222 ps | +18.1 ps worst setup slack | `make synth-mpsn_wlock` |
+| Layout of the whole block, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +127.2/+292.5 ps, hold +61.0/+16.3 ps, routed netlist proved equal | `make pnr-unit-mpsn_wlock` |
 | Synthesized block from unknown state, `enable_lock` | control outputs known from reset, test passes | passed, 215,829 cycles checked, none unknown | `make gl-wlock` |
 
 The safety monitor's figures were measured on the RTL of this release, each
@@ -347,7 +359,7 @@ Layout, equivalence and gate-level results of the node and of the
 controller's units are in `syn/README.rst` (`make pnr`). Every unit routes
 with no DRC violation and no negative slack at either corner, and every
 routed netlist is proved equal to its RTL. The controller is laid out unit
-by unit, not whole.
+by unit, not whole, and its full-size netlist misses the clock in synthesis.
 
 ## Known issues
 
@@ -368,8 +380,13 @@ are these:
   LOCKED by the unlock rule and is pulled back by the servo without a new
   sweep, so it is not re-acquired. The specification's Jump target states
   this, and larger jumps re-acquire within `LOSS_COUNT` + 1 updates.
-- The wavelength-lock controller meets the clock in synthesis by +21.2 ps.
-  Its layout keeps +198.9 ps at WC.
+- The full-size controller misses the 2222 ps clock in synthesis by 9.9 ps,
+  on a path from a ring controller's fault record through the fault log's
+  staging ranks into its overflow count. The fault log's own layout meets
+  its budgets, but the controller is not laid out whole.
+- The wavelength-lock controller meets the clock in synthesis by +18.1 ps.
+  Its layout keeps +127.2 ps at WC, on a path straight through the block
+  from `dac_ready_i` to `prdata_o`.
 - The routed netlists of the wavelength-lock controller, the safety
   monitor and the converter sequencer are proved equal with the checker's
   check for glitches on clocks and resets off, and the safety monitor's
