@@ -415,15 +415,15 @@ that measured each are listed below.
      - Measured
      - Make target
    * - 20 M acknowledged writes/s per ring, 64-node ring
-     - 21.1 to 21.5 M/s on each of four loaded rings (85.0 M/s together)
+     - 20.8 to 21.2 M/s on each of four loaded rings (84.0 M/s together)
      - ``make test-long TESTS=tb_throughput``
    * - every transaction ends once at one corrupted byte in 10,000, within
        its budget plus two round trips
      - passed on seeds 1, 2 and 3, every APB completion checked whatever
-       its code, worst 4,364 cycles
+       its code, worst 4,360 cycles
      - ``make test TESTS="tb_errors tb_errors_2 tb_errors_3"``
    * - the same with cancelling error pairs around random targets
-     - passed on seeds 1, 2 and 3, 279 to 300 pairs a run, worst 8,683
+     - passed on seeds 1, 2 and 3, 267 to 299 pairs a run, worst 8,683
        cycles against a budget of 82,280
      - ``make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"``
    * - the same bound for TAP and sequencer completions, with ``BUSY``,
@@ -434,13 +434,15 @@ that measured each are listed below.
    * - back in SYNC within DELTA+1 packet times after a garbage burst,
        DELTA 2 to 15
      - met in 900 bursts at each DELTA, worst 16 x DELTA + 7 bytes, and at
-       DELTA 6 controller 89 to 95 bytes, nodes 96 bytes
+       DELTA 6 controller 93 to 95 bytes, nodes 96 bytes
      - ``make test TESTS="delin_sweep_bursts tb_delin node_delin"``
    * - the same at DELTA 1 (32 bytes)
      - missed in 10 of 6,000 bursts, worst 41 bytes (Known Issues)
      - ``make test TESTS=delin_sweep_delta1``
    * - poll timeout no earlier than programmed and at most one interval late
-     - 0.27 to 0.97 ticks late
+     - none early, 0.27 to 0.97 ticks late at ``TICK_DIV`` 37 to 1,000
+       counted from the first read, and 12 cycles late at ``TICK_DIV`` 3
+       counted from the push
      - ``make test TESTS=tb_poll_timeout``
 
 The throughput driver retries a refused write at its ring's next turn and
@@ -705,16 +707,42 @@ the Marengo-PSN Monitor-Converter Sequencer Verification and the README. In
 the other three blocks the ``ID`` registers read 0x4D50_0103, 0x574C_0103
 and 0x4C53_0103, the assertion and cover statements of the network's units
 are named with the ``a_`` and ``v_`` prefixes of the newer blocks, and every
-failed check of a testbench now ends its run at once. The throughput, the
-runs under byte errors and error pairs and the protocol models were run
-again on the 1.3 RTL (``make test-long TESTS=tb_throughput``, ``make test``
-of the six error tests, ``make model``) and gave the figures of section
-Targets, and every model check passed with every finding reproduced. The CI
-figures come from one run of ``.ci/run`` on a clean checkout with an empty
-HOME, which took 2,495 s on 8 cores with nothing else running. The
-synthesis, layout and netlist figures were measured on the 1.3 RTL, and each
+failed check of a testbench now ends its run at once. The final RTL of the
+release also scrambles the payload with a key register that steps as the
+CRC-16 register, watches the instrument clock in the node bridge with a
+raise hold, keeps a broadcast waiting for a silent node until it is marked
+failed, holds a failing delineator lock with the lock moves at the node and
+the receiver, and counts a wavelength lock entered and lost in one operation
+as a loss of lock.
+
+On the final RTL the throughput (``make test-long TESTS=tb_throughput``),
+the error, paired-error, poll-timeout and resynchronization tests (``make
+test`` of ``tb_errors``, ``tb_errors_2``, ``tb_errors_3``,
+``tb_paired_errors_1`` to ``_3``, ``tb_poll_timeout``, ``tb_delin`` and
+``node_delin``) gave the figures of section Targets, and the wavelength-lock
+controller's target tests gave those of the Marengo-PSN Wavelength-Lock
+Controller Verification, section Targets. The synthesis, layout,
+equivalence and netlist figures of the network and the wavelength-lock
+controller in the table below were also measured on the final RTL, and each
 layout was signed off with each corner's Liberty files read alone
-(Marengo-PSN Layout Sign-off, section Corners).
+(Marengo-PSN Layout Sign-off, section Corners). The full-size controller
+misses the clock in synthesis by 9.9 ps (Known Issues).
+
+The following figures were not measured on the final RTL:
+
+* the CI rows of the table below (tests, lint and elaboration, coverage,
+  cover points, formal proofs and mutants), from one run of ``.ci/run`` on
+  a clean checkout with an empty HOME, which took 2,495 s on 8 cores with
+  nothing else running
+* the protocol models (``make model``), in which every check passed with
+  every finding reproduced
+* the delineator sweeps (``delin_sweep_bursts``, ``delin_sweep_delta1`` and
+  ``delin_sweep_slips``)
+* the layouts of the controller's seven host-side units
+
+The changes of the final RTL reach neither the host-side units nor the
+safety monitor and the converter sequencer, whose figures were measured on
+the release's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -757,21 +785,24 @@ layout was signed off with each corner's Liberty files read alone
      - 15 of 15 killed
      - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
-     - ``mpsn_ctrl`` +43.6 ps, two equal runs, ``mpsn_node`` +97.6 ps
-     - +21.2 ps, two equal runs
+     - ``mpsn_ctrl`` -9.9 ps, missed, two equal runs, ``mpsn_node``
+       +185.4 ps
+     - +18.1 ps
      - +102.9 ps, two equal runs
      - +26.6 ps, five equal runs
    * - Layout, WC and BC (``make pnr``)
      - every unit routed with no DRC and no negative slack and proved
        equal, the worst at setup +43.9/+245.1 ps (``mpsn_csr``) and hold
-       +0.0/+0.0 ps (``mpsn_host_router``, ports wired through)
-     - setup +198.9/+327.1 ps, hold +55.6/+11.8 ps, proved equal
+       +0.0/+0.0 ps (``mpsn_host_router``, ports wired through), the node
+       at setup +539.2/+973.3 ps and the ring controller at +239.3/+822.4
+       ps
+     - setup +127.2/+292.5 ps, hold +61.0/+16.3 ps, proved equal
      - setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, trip path 198.5 ps,
        proved equal
      - setup +207.5/+770.2 ps, hold +68.3/+31.8 ps, proved equal
    * - Synthesized netlist from X (``make gl-ctrl``, ``gl-wlock``,
        ``gl-lsafe``, ``gl-adcseq``)
-     - the directed test passes, 32,119 cycles with every control output
+     - the directed test passes, 32,135 cycles with every control output
        known, as do the node tests on the synthesized and the routed node
        (``make pnr-gl-mpsn_node``, ``pnr-gl-routed-mpsn_node``)
      - ``enable_lock`` passes, 215,829 cycles with every control output
@@ -804,6 +835,13 @@ verification documents, section Known Issues.
    * - Layout of the whole controller
      - The controller is laid out unit by unit. Its top-level glue and the
        links between units are timed only by the unit budgets of the SDC.
+   * - Synthesis of the full-size controller
+     - ``make synth-mpsn_ctrl`` misses the 2222 ps clock by 9.9 ps, in two
+       equal runs, on a path of 35 levels from a ring controller's fault
+       record through the fault log's staging ranks and count of lost
+       records into its overflow count. The fault log's unit layout meets
+       its budgets at both corners, but the full-size netlist does not meet
+       the target (Marengo-PSN Layout Sign-off, section Synthesis).
    * - Latency check
      - TAP and sequencer completions are timed in directed tests without
        injected byte errors, because the random error tests drive APB
