@@ -180,9 +180,8 @@ Targets
 =======
 
 The targets of the specification were measured by the closed-loop tests,
-each with the ring model of the specification's Targets section, on the RTL
-of release 1.2, with the first-resonance sweep, the loss limit at half the
-peak and the pair of DAC output registers. The two long runs
+each with the ring model of the specification's Targets section, on the
+final RTL of release 1.3. The two long runs
 (``wlock_acquire_long`` and ``wlock_wl05_neighbours_long``) were measured on
 the RTL before the register pair, whose DAC port loaded only when empty,
 and were not run again. The figures are given below with the make target
@@ -322,11 +321,15 @@ reason.
        or the event FIFO, so a grant always finds it QUEUED. The scheduler's
        property test reaches it (``cover_waivers.txt``).
    * - Synthesis margin
-     - ``make synth-mpsn_wlock`` meets the clock by +18.1 ps in repeated
-       runs, on a path from the engine's delayed context into the code-valid
-       register of the mode stage. Synthesis sizes the logic to its own
-       estimate of the layout, and changes of the mode stage that do not
-       feed this path have moved this report by tens of picoseconds.
+     - ``make synth-mpsn_wlock`` meets the clock by +18.1 ps on the final
+       RTL of release 1.3, as in repeated runs, on a path from the engine's
+       delayed context into the code-valid register of the mode stage.
+       Synthesis sizes the logic to its own estimate of the layout, and
+       changes of the mode stage that do not feed this path have moved this
+       report by tens of picoseconds. The layout (``make
+       pnr-unit-mpsn_wlock``) keeps +127.2 ps at WC on a path straight
+       through the block from ``dac_ready_i`` to ``prdata_o``, and +152.6
+       ps on the path of the synthesis report.
    * - Equivalence without the control rule
      - The routed netlist is proved equal with the checker's check for
        glitches on clocks and resets off, so glitches on the block's
