@@ -437,7 +437,7 @@ that measured each are listed below.
        DELTA 6 controller 93 to 95 bytes, nodes 96 bytes
      - ``make test TESTS="delin_sweep_bursts tb_delin node_delin"``
    * - the same at DELTA 1 (32 bytes)
-     - missed in 10 of 6,000 bursts, worst 41 bytes (Known Issues)
+     - missed in 12 of 6,000 bursts, worst 41 bytes (Known Issues)
      - ``make test TESTS=delin_sweep_delta1``
    * - poll timeout no earlier than programmed and at most one interval late
      - none early, 0.27 to 0.97 ticks late at ``TICK_DIV`` 37 to 1,000
@@ -736,8 +736,6 @@ The following figures were not measured on the final RTL:
   nothing else running
 * the protocol models (``make model``), in which every check passed with
   every finding reproduced
-* the delineator sweeps (``delin_sweep_bursts``, ``delin_sweep_delta1`` and
-  ``delin_sweep_slips``)
 * the layouts of the controller's seven host-side units
 
 The changes of the final RTL reach neither the host-side units nor the
@@ -903,7 +901,7 @@ verification documents, section Known Issues.
        metastable for part of a cycle, which no simulation shows.
    * - Resynchronization at DELTA 1
      - The requirement's DELTA+1 packet times after a garbage burst is
-       missed at DELTA 1 in 10 of 6,000 bursts of ``delin_sweep_delta1``,
+       missed at DELTA 1 in 12 of 6,000 bursts of ``delin_sweep_delta1``,
        worst 41 bytes against 32. One good header that the data forms at a
        false phase reaches DELTA 1, so it can take the lock, or hold a lock
        taken during the burst, until that phase's next bad header. The test
@@ -911,10 +909,10 @@ verification documents, section Known Issues.
    * - Resynchronization after a slip
      - The requirements give no bound for a dropped or duplicated byte. The
        specification's bound (DELTA+1 packet times, 34 bytes at DELTA 1) is
-       passed in 25 of 900 slips at DELTA 1 in ``delin_sweep_slips``, worst
-       49 bytes, and met at DELTA 2 to 15 in that run. At DELTA 2 a good
-       header that the data forms at the old phase just after a slip can
-       also hold the lock past it. The test is of class known-ci.
+       passed in 19 of 900 slips at DELTA 1 and in 1 of 900 at DELTA 2 in
+       ``delin_sweep_slips``, worst 50 bytes, and met at DELTA 3 to 15 in
+       that run. At DELTA 2 a good header that the data forms at the old
+       phase just after a slip can also hold the lock past it. The test is of class known-ci.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet

@@ -243,14 +243,12 @@ flow in `syn/README.rst`.
 
 The figures below were measured by the make target named beside each.
 Targets are those of the requirements. The throughput, error, paired-error,
-poll-timeout and DELTA 6 resynchronization figures, the synthesis, layout and
+poll-timeout and resynchronization figures, the synthesis, layout and
 netlist-test figures and the figures of the wavelength-lock controller's
 target tests were measured on the final RTL of this release. The following
 were not: the test counts, coverage, cover points, formal proofs, mutants
-and protocol models of the four blocks, the delineator sweeps
-(`delin_sweep_bursts`, `delin_sweep_delta1`, `delin_sweep_slips`) and the
-layouts of the controller's host-side units, which the changes of the final
-RTL do not reach.
+and protocol models of the four blocks, and the layouts of the controller's
+host-side units, which the changes of the final RTL do not reach.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -258,8 +256,8 @@ RTL do not reach.
 | Transactions at one corrupted byte in 10,000 on every ring | each ends once, within its budget plus two round trips | passed on three seeds, every completion checked, worst 4,360 cycles | `make test TESTS="tb_errors tb_errors_2 tb_errors_3"` |
 | The same with cancelling byte-error pairs around random targets | each ends once, within its budget plus two round trips | passed on three seeds, 267 to 299 pairs a run, worst 8,683 cycles | `make test TESTS="tb_paired_errors_1 tb_paired_errors_2 tb_paired_errors_3"` |
 | Back in SYNC after a garbage burst, DELTA 2 to 15 | DELTA+1 packet times (112 bytes at DELTA 6) | met in 900 bursts at each DELTA, worst 16 x DELTA + 7 bytes; at DELTA 6 controller 93 to 95 bytes, nodes 96 bytes | `make test TESTS="delin_sweep_bursts tb_delin node_delin"` |
-| Back in SYNC after a garbage burst, DELTA 1 | DELTA+1 packet times (32 bytes) | missed in 10 of 6,000 bursts, worst 41 bytes | `make test TESTS=delin_sweep_delta1` |
-| Back in SYNC after a dropped or duplicated byte | none in the requirements | DELTA 2 to 15 within DELTA+1 packet times in 900 slips at each DELTA, worst 46 bytes at DELTA 2 and 16 x DELTA + 7 bytes above; DELTA 1 past the specified 34 bytes in 25 of 900 slips, worst 49 bytes | `make test TESTS=delin_sweep_slips` |
+| Back in SYNC after a garbage burst, DELTA 1 | DELTA+1 packet times (32 bytes) | missed in 12 of 6,000 bursts, worst 41 bytes | `make test TESTS=delin_sweep_delta1` |
+| Back in SYNC after a dropped or duplicated byte | none in the requirements | DELTA 3 to 15 within DELTA+1 packet times in 900 slips at each DELTA, worst 16 x DELTA + 7 bytes; past the specified bound in 19 of 900 slips at DELTA 1 (34 bytes), worst 50 bytes, and in 1 of 900 at DELTA 2, worst 50 bytes | `make test TESTS=delin_sweep_slips` |
 | Poll timeout | no earlier than programmed, at most one interval late | none early; 0.27 to 0.97 ticks late at `TICK_DIV` 37 to 1,000, counted from the first read, and 12 cycles late at `TICK_DIV` 3, counted from the push | `make test TESTS=tb_poll_timeout` |
 | Unit and top-level tests of the four blocks | all pass | 345 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor, 69 of the converter sequencer) | `make test` |
 | Line and branch coverage of the RTL | 90 % | 98.9 % of lines, 97.9 % of branches of the four blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
@@ -372,10 +370,10 @@ are these:
 
 - At DELTA 1 the requirement to be back in SYNC within DELTA+1 packet
   times after a garbage burst is missed in about two bursts in a thousand
-  (10 of 6,000, worst 41 bytes against 32), because one good header that the
+  (12 of 6,000, worst 41 bytes against 32), because one good header that the
   data forms at a false phase is enough to take or hold the lock. After a
-  dropped or duplicated byte at DELTA 1, 25 of 900 slips take longer than
-  the specified 34 bytes, worst 49 bytes.
+  dropped or duplicated byte, 19 of 900 slips at DELTA 1 and 1 of 900 at
+  DELTA 2 take longer than the specified bound, worst 50 bytes.
 - A wavelength-lock resonance jump between FWHM/2 and 7/8 FWHM leaves
   LOCKED by the unlock rule and is pulled back by the servo without a new
   sweep, so it is not re-acquired. The specification's Jump target states
