@@ -718,8 +718,10 @@ as a loss of lock.
 On the final RTL the throughput (``make test-long TESTS=tb_throughput``),
 the error, paired-error, poll-timeout and resynchronization tests (``make
 test`` of ``tb_errors``, ``tb_errors_2``, ``tb_errors_3``,
-``tb_paired_errors_1`` to ``_3``, ``tb_poll_timeout``, ``tb_delin`` and
-``node_delin``) gave the figures of section Targets, and the wavelength-lock
+``tb_paired_errors_1`` to ``_3``, ``tb_poll_timeout``, ``tb_delin``,
+``node_delin`` and the three delineator sweeps) gave the figures of section
+Targets, the protocol models (``make model``) passed every check with every
+finding reproduced, and the wavelength-lock
 controller's target tests gave those of the Marengo-PSN Wavelength-Lock
 Controller Verification, section Targets. The synthesis, layout,
 equivalence and netlist figures of the network and the wavelength-lock
@@ -734,8 +736,6 @@ The following figures were not measured on the final RTL:
   cover points, formal proofs and mutants), from one run of ``.ci/run`` on
   a clean checkout with an empty HOME, which took 2,495 s on 8 cores with
   nothing else running
-* the protocol models (``make model``), in which every check passed with
-  every finding reproduced
 * the layouts of the controller's seven host-side units
 
 The changes of the final RTL reach neither the host-side units nor the

@@ -246,9 +246,10 @@ Targets are those of the requirements. The throughput, error, paired-error,
 poll-timeout and resynchronization figures, the synthesis, layout and
 netlist-test figures and the figures of the wavelength-lock controller's
 target tests were measured on the final RTL of this release. The following
-were not: the test counts, coverage, cover points, formal proofs, mutants
-and protocol models of the four blocks, and the layouts of the controller's
-host-side units, which the changes of the final RTL do not reach.
+were not: the test counts, coverage, cover points, formal proofs and mutants
+of the four blocks, and the layouts of the controller's host-side units,
+which the changes of the final RTL do not reach. The protocol models were
+run again in this release's last revision.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
