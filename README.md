@@ -375,6 +375,12 @@ are these:
   data forms at a false phase is enough to take or hold the lock. After a
   dropped or duplicated byte, 19 of 900 slips at DELTA 1 and 1 of 900 at
   DELTA 2 take longer than the specified bound, worst 50 bytes.
+- A packet that a core reset cuts after one of bytes 2 to 12 can still
+  check good at a node with the zero tail as its payload, at the rate at
+  which any corrupted packet passes the HEC and the CRC-16 (one CRC-16
+  seed in 65,536 for the cuts after bytes 5 to 12). No class of packets
+  does so as a whole, and cuts after bytes 0, 1, 13 and 14 never check
+  good (`doc/interface.rst`, Cut Packets).
 - A wavelength-lock resonance jump between FWHM/2 and 7/8 FWHM leaves
   LOCKED by the unlock rule and is pulled back by the servo without a new
   sweep, so it is not re-acquired. The specification's Jump target states
