@@ -5,6 +5,8 @@
 module mpsn_cover_bridge
   import mpsn_pkg::*;
 (
+    input logic clk_i,
+    input logic rst_ni,
     input logic inst_clk_i,
     input logic inst_side_rst_n,
     input logic check,
@@ -13,7 +15,11 @@ module mpsn_cover_bridge
     input logic cas_write,
     input logic link_up,
     input logic abort,
-    input logic ack
+    input logic ack,
+    input logic raise_ok,
+    input logic hold,
+    input logic cleared,
+    input logic clock_stopped
 );
 
   default clocking @(posedge inst_clk_i);
@@ -26,9 +32,18 @@ module mpsn_cover_bridge
   c_bridge_abort_after_raise: cover property (raised && !cas && abort && ack);
   c_bridge_abort_in_cas: cover property (raised && cas && abort && ack && cas_write);
 
+  // A request ready to raise meets the hold
+  c_bridge_raise_held: cover property (check && link_up && !abort && !raise_ok);
+
+  // The hold set by a ring-side reset meets a stopped clock
+  c_bridge_reset_hold_stopped: cover property (
+      @(posedge clk_i) disable iff (!rst_ni) hold && !cleared && clock_stopped);
+
 endmodule
 
 bind mpsn_node_bridge mpsn_cover_bridge u_cover_bridge (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
     .inst_clk_i     (inst_clk_i),
     .inst_side_rst_n(inst_side_rst_n),
     .check          (checking),
@@ -37,5 +52,9 @@ bind mpsn_node_bridge mpsn_cover_bridge u_cover_bridge (
     .cas_write      (inst_write_q || cas_write),
     .link_up        (link_up_inst),
     .abort          (at_inst.abort_req),
-    .ack            (inst_ack_i)
+    .ack            (inst_ack_i),
+    .raise_ok       (raise_ok),
+    .hold           (hold_q),
+    .cleared        (inst_cleared_q),
+    .clock_stopped  (clock_stopped)
 );

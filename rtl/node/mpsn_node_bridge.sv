@@ -118,7 +118,10 @@ module mpsn_node_bridge
   // stopped, so it must act with no instrument edge: it reaches the
   // instrument side as an asynchronous clear and is released on that clock.
   // Only the request flop reads it, so a hold that meets an edge leaves no
-  // other flop in disagreement.
+  // other flop in disagreement. A ring-side reset sets it too, and it stays
+  // set until the instrument side has shown that it saw the reset, because
+  // its release and that reset could otherwise reach the instrument side on
+  // different edges.
   assign hold_rst_n = inst_rst_ni && !hold_q;
 
   mpsn_rst_sync u_hold_sync (
@@ -324,12 +327,12 @@ module mpsn_node_bridge
   // Hold and raised flag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q        <= 1'b0;
+      hold_q        <= 1'b1;
       hold_age_q    <= '0;
       raised_last_q <= 1'b0;
       raised_seen_q <= 1'b0;
     end else begin
-      if (core_state_d == CoreIdle) begin
+      if ((core_state_d == CoreIdle) && inst_cleared_q) begin
         hold_q <= 1'b0;
       end else if ((core_state_q == CoreWait) && abort_q && clock_stopped) begin
         hold_q <= 1'b1;
@@ -605,6 +608,8 @@ module mpsn_node_bridge
   `MPSN_ASSERT(a_drain_held, (core_state_q == CoreDrain) |-> hold_q && abort_q, clk_i, rst_ni)
   `MPSN_ASSERT(a_drain_silent, (core_state_q == CoreDrain) |=> !rsp_valid_o, clk_i, rst_ni)
   `MPSN_ASSERT(a_hold_after_abort, $rose(hold_q) |-> $past(abort_q && clock_stopped), clk_i, rst_ni)
+  `MPSN_ASSERT(a_hold_until_cleared, !inst_cleared_q |-> hold_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_no_hold_at_accept, accept |-> !hold_q, clk_i, rst_ni)
 
   // Instrument port handshake
 `ifndef SYNTHESIS
@@ -628,6 +633,8 @@ module mpsn_node_bridge
   `MPSN_ASSERT(a_inst_req_held, inst_req_o && !inst_ack_i |=> inst_req_o && $stable(inst_cmd),
                inst_clk_i, inst_side_rst_n)
   `MPSN_ASSERT(a_inst_req_taken, inst_req_o |-> taken_q, inst_clk_i, inst_side_rst_n)
+  `MPSN_ASSERT(a_inst_req_gap, access_end |=> !inst_req_o ##1 !inst_req_o, inst_clk_i,
+               inst_side_rst_n)
   `MPSN_ASSERT(a_cas_write_next,
                cas_next |=> inst_req_o && inst_write_o && (inst_wdata_o == word1_q), inst_clk_i,
                inst_side_rst_n)

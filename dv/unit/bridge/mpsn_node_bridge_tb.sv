@@ -16,7 +16,7 @@ module mpsn_node_bridge_tb;
   localparam int ClearOnRead = 5;
   localparam int TimeoutLong = 1024;
   localparam int ReadyLimit = 64;
-  localparam int OrphanEdges = 3;
+  localparam int OrphanEdges = 1;
   localparam int StopLimit = 64;
   localparam realtime SlowHalf = 50.0;
 
@@ -71,6 +71,7 @@ module mpsn_node_bridge_tb;
 
   bit                 inst_clk_run;
   bit                 inst_clk_stopped;
+  bit                 inst_steady;
   realtime            inst_half;
   realtime            last_rise_time;
 
@@ -78,7 +79,12 @@ module mpsn_node_bridge_tb;
   always #(CoreHalf) clk = ~clk;
 
   // The instrument clock is stopped low, and its half periods wander so that
-  // the two clocks meet at every phase
+  // the two clocks meet at every phase. A steady clock rises exactly one half
+  // period after it is started.
+  function automatic realtime wander();
+    return inst_steady ? 0.0 : real'($urandom_range(0, 400)) / 1000.0;
+  endfunction
+
   initial begin
     inst_clk  = 1'b0;
     inst_half = InstHalf;
@@ -88,10 +94,10 @@ module mpsn_node_bridge_tb;
         wait (inst_clk_run);
         inst_clk_stopped = 1'b0;
       end
-      #(inst_half + real'($urandom_range(0, 400)) / 1000.0);
+      #(inst_half + wander());
       inst_clk       = 1'b1;
       last_rise_time = $realtime;
-      #(inst_half + real'($urandom_range(0, 400)) / 1000.0);
+      #(inst_half + wander());
       inst_clk = 1'b0;
     end
   end
@@ -141,6 +147,7 @@ module mpsn_node_bridge_tb;
   realtime     inst_reset_time;
   realtime     last_edge_time;
   int          raise_edge;
+  int          raise_count;
   int          inst_edges;
   realtime     accept_time;
   realtime     raise_latency_min;
@@ -211,6 +218,7 @@ module mpsn_node_bridge_tb;
         // Raised at the previous edge
         if (inst_req && !(req_prev && !ack_prev)) begin
           raise_edge = inst_edges;
+          raise_count++;
           if (measure) begin
             realtime latency;
             latency = last_edge_time - accept_time;
@@ -335,7 +343,9 @@ module mpsn_node_bridge_tb;
       treq_t o;
       o = orphans[orphan_ptr];
       if (step_matches(o, orphan_step, a)) begin
-        if (a.raised > o.orphaned + OrphanEdges) begin
+        // The write of a compare-and-write follows its read, so only the read
+        // counts as a raise
+        if ((orphan_step == 0) && (a.raised > o.orphaned + OrphanEdges)) begin
           fail($sformatf(
                "access at %h raised %0d instrument cycles after the ring-side reset",
                a.addr,
@@ -1105,6 +1115,268 @@ module mpsn_node_bridge_tb;
   endtask
 
   // ===========================================================================
+  // Resets alone with the clock stopped
+  // ===========================================================================
+
+  localparam int StopTimeout = 20;
+  localparam int ResetCycles = 4;
+  localparam realtime CrossLate = 2.0;
+
+  int count_reset_before;
+  int count_reset_after;
+  int count_restart_cases;
+
+  // One reset alone at a point of the stop, from before the timeout to after
+  // the answer, and the clock back at a point of the reset or after it. The
+  // scoreboard holds each answer to what reached the instrument, and an
+  // access that ended with BRIDGE_TIMEOUT must never reach it.
+  task automatic reset_in_stop(bit ring, int edges, int at, int back);
+    treq_t r;
+    bit    timed_out;
+    string what;
+    what = $sformatf(
+        "%s reset %0d cycles into a stop after %0d edges, clock back %0d cycles later",
+        ring ? "ring-side" : "instrument",
+        at,
+        edges,
+        back
+    );
+    set_delay(0, 3);
+    r = random_req(-1);
+    offer(r, StopTimeout);
+    inst_cycles(edges);
+    stop_inst_clock();
+    core_cycles(at);
+    timed_out = !cur_valid && (last_code == NodeBridgeTmo);
+    if (timed_out) count_reset_after++;
+    else if (cur_valid) count_reset_before++;
+    fork
+      if (ring) begin
+        ring_reset(ResetCycles);
+      end else begin
+        @(negedge clk);
+        inst_reset_pulse(ResetCycles * 2 * CoreHalf);
+      end
+      begin
+        core_cycles(back);
+        inst_clk_run = 1'b1;
+      end
+    join
+    await_answer();
+    core_cycles(100);
+    if (timed_out) expect_no_access(what);
+    transfer(random_req(-1), TimeoutLong);
+  endtask
+
+  // Crossing to the instrument side with every bit but the abort late. The
+  // constraints bound each path of the crossing by one core cycle and leave
+  // the skew between its bits open.
+  logic [3:0] to_inst_late;
+
+  always @(dut.to_inst) to_inst_late <= #(CrossLate) dut.to_inst;
+
+  // A ring-side reset lead ns before the first edge of the restarted clock,
+  // after the access ended with BRIDGE_TIMEOUT. That edge finds the abort
+  // already gone and the rest of the crossing not yet moved.
+  task automatic reset_at_restart(int edges, realtime lead);
+    treq_t r;
+    string what;
+    what =
+        $sformatf("ring-side reset %0.2f ns before the restart, stop after %0d edges", lead, edges);
+    set_delay(0, 3);
+    r = random_req(0);
+    offer(r, StopTimeout);
+    inst_cycles(edges);
+    stop_inst_clock();
+    if (inst_req || !cur_valid || (nonreset_count() > 0)) begin
+      inst_clk_run = 1'b1;
+      await_answer();
+      return;
+    end
+    await_stopped_end(what);
+    count_restart_cases++;
+    core_cycles(10);
+    force dut.u_to_inst_sync.d_i = {to_inst_late[3], dut.abort_q, to_inst_late[1:0]};
+    inst_steady = 1'b1;
+    @(negedge clk);
+    inst_clk_run = 1'b1;
+    #(inst_half - lead);
+    rst_n = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    #0.05;
+    rst_n = 1'b1;
+    core_cycles(150);
+    release dut.u_to_inst_sync.d_i;
+    inst_steady = 1'b0;
+    expect_no_access(what);
+    transfer(random_req(-1), TimeoutLong);
+  endtask
+
+  task automatic stop_reset_test();
+    int at_list  [] = '{0, 20, 40, 50, 54, 58, 62, 66, 80, 200};
+    int back_list[] = '{0, 1, 2, 3, 4, 5, 6, 8, 12, 30, 47, 49, 60, 120};
+    for (int ring = 0; ring < 2; ring++) begin
+      for (int edges = 0; edges < 8; edges++) begin
+        foreach (at_list[i]) begin
+          foreach (back_list[j]) reset_in_stop(ring == 1, edges, at_list[i], back_list[j]);
+        end
+      end
+      $display("INFO    %s resets done at cycle %0d", (ring == 1) ? "ring-side" : "instrument",
+               cycle);
+    end
+    $display("INFO    resets: %0d before the answer, %0d after BRIDGE_TIMEOUT", count_reset_before,
+             count_reset_after);
+
+    for (int edges = 2; edges < 6; edges++) begin
+      for (int step = -5; step <= 12; step++) reset_at_restart(edges, 0.2 * step);
+    end
+    $display("INFO    %0d ring-side resets at a restart", count_restart_cases);
+    random_traffic(100);
+
+    core_cycles(500);
+    take_orphans(0);
+    finish_orphans();
+    drain_resets();
+    $display("INFO    ok %0d mismatch %0d timeout %0d inst_reset %0d orphan accesses %0d",
+             count_ok, count_mismatch, count_timeout, count_reset, count_orphan_done);
+    if (count_reset_before == 0 || count_reset_after == 0 || count_restart_cases == 0 ||
+        count_timeout == 0 || count_reset == 0 || count_orphan_done == 0) begin
+      fail("a case was never reached");
+    end
+  endtask
+
+  // ===========================================================================
+  // Accesses held by the instrument
+  // ===========================================================================
+
+  localparam int HeldEdges = 130;
+  localparam int NextEdges = 60;
+  localparam int CasWriteEdges = 6;
+
+  int count_held_before;
+  int count_held_after;
+  int count_cas_held;
+
+  // An access raised before a ring-side reset is held by the instrument, and
+  // the next one is handed over behind it once the crossing is up again. The
+  // held one is acknowledged with lead edges of the next one's wait left, the
+  // next one is raised after it, and the clock stops before its acknowledge
+  // and stays stopped past its timeout.
+  task automatic held_then_next(int lead, int stop_edges, int op_pick);
+    treq_t held;
+    treq_t next;
+    string what;
+    int    raises;
+    int    n;
+    what = $sformatf(
+        "access handed over %0d edges before the held one ends, stop %0d edges after its raise",
+        lead,
+        stop_edges
+    );
+    set_delay(HeldEdges, HeldEdges);
+    held = random_req(0);
+    offer(held, TimeoutLong);
+    while (!inst_req) @(posedge inst_clk);
+    ring_reset(2);
+    n = 0;
+    while (!req_ready && (n < 200)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (!req_ready) begin
+      fail($sformatf("%s: crossing not up after the reset", what));
+      return;
+    end
+    raises = raise_count;
+    while (inst_req && (wait_left > lead)) @(posedge inst_clk);
+    ack_min = NextEdges;
+    ack_max = NextEdges;
+    next = random_req(op_pick);
+    offer(next, TimeoutLong);
+    if (inst_req) count_held_before++;
+    else count_held_after++;
+
+    wait (raise_count > raises);
+    inst_cycles(stop_edges);
+    stop_inst_clock();
+    if (!inst_req || !cur_valid) begin
+      fail($sformatf("%s: not raised and waiting when the clock stopped", what));
+      inst_clk_run = 1'b1;
+      await_answer();
+      return;
+    end
+    core_cycles(TimeoutLong + 2 * StopLimit + 100);
+    if (!cur_valid) fail($sformatf("%s: answered with the clock stopped", what));
+    else if (!stalled) fail($sformatf("%s: stalled_o low after the timeout", what));
+    if (!inst_req) fail($sformatf("%s: raised access dropped while stopped", what));
+    inst_clk_run = 1'b1;
+    await_answer();
+    if (last_code inside {NodeBridgeTmo, NodeInstReset}) begin
+      fail($sformatf("%s: raised access ended %0d", what, last_code));
+    end
+  endtask
+
+  // A compare-and-write whose clock stops between the read's acknowledge and
+  // the write's. The request stays raised from the read to the write, so a
+  // hold cannot come between them, and the pair completes once the clock runs.
+  task automatic cas_stop_between(int stop_edges, int unsigned tmo);
+    treq_t r;
+    string what;
+    what = $sformatf("compare-and-write stopped %0d edges after its read, timeout %0d", stop_edges,
+                     tmo);
+    set_delay(0, 0);
+    ack_min = CasWriteEdges;
+    ack_max = CasWriteEdges;
+    r = random_req(80);
+    r.word0 = ref_regs[reg_index(r.addr)];
+    offer(r, tmo);
+    while (!(inst_req && inst_ack && !inst_write)) @(posedge inst_clk);
+    inst_cycles(stop_edges);
+    stop_inst_clock();
+    if (!inst_req || !inst_write || !cur_valid) begin
+      fail($sformatf("%s: write not raised when the clock stopped", what));
+      inst_clk_run = 1'b1;
+      await_answer();
+      return;
+    end
+    count_cas_held++;
+    core_cycles(tmo + 2 * StopLimit + 100);
+    if (!cur_valid) fail($sformatf("%s: answered with the clock stopped", what));
+    else if (!stalled) fail($sformatf("%s: stalled_o low after the timeout", what));
+    if (!inst_req || !inst_write) fail($sformatf("%s: write dropped while stopped", what));
+    inst_clk_run = 1'b1;
+    await_answer();
+    if (last_code != NodeOk) fail($sformatf("%s: ended %0d", what, last_code));
+  endtask
+
+  task automatic held_test();
+    int lead_list[] = '{0, 1, 2, 3, 4, 5, 6, 8, 12, 20, 60, 112};
+    foreach (lead_list[i]) begin
+      for (int stop_edges = 0; stop_edges < 3; stop_edges++) begin
+        held_then_next(lead_list[i], stop_edges, (stop_edges == 1) ? 80 : 0);
+      end
+    end
+    $display("INFO    held accesses: next one handed over %0d before, %0d after the acknowledge",
+             count_held_before, count_held_after);
+    for (int stop_edges = 0; stop_edges < CasWriteEdges - 1; stop_edges++) begin
+      cas_stop_between(stop_edges, 40);
+      cas_stop_between(stop_edges, 100);
+    end
+    random_traffic(100);
+
+    core_cycles(500);
+    take_orphans(0);
+    finish_orphans();
+    drain_resets();
+    $display("INFO    ok %0d mismatch %0d timeout %0d inst_reset %0d CAS writes %0d", count_ok,
+             count_mismatch, count_timeout, count_reset, count_cas_write);
+    if (count_held_before == 0 || count_held_after == 0 || count_cas_held == 0 ||
+        count_orphan_done == 0) begin
+      fail("a case was never reached");
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1139,8 +1411,13 @@ module mpsn_node_bridge_tb;
     reference_reset();
     ring_reset(3);
 
-    if ($value$plusargs("TEST=%s", test_name) && test_name == "clock_stop") begin
-      clock_stop_test();
+    if ($value$plusargs("TEST=%s", test_name)) begin
+      case (test_name)
+        "clock_stop": clock_stop_test();
+        "stop_reset": stop_reset_test();
+        "held":       held_test();
+        default:      fail($sformatf("unknown test %s", test_name));
+      endcase
       finish_test();
     end
 
