@@ -25,6 +25,7 @@ module mpsn_cover_node
     input logic                         commit_entry_valid,
     input logic                         member,
     input logic                         complete,
+    input logic                         entry_drop,
     input logic                         serve_bcast,
     input logic                         serve_record_match,
     input logic          [NumHosts-1:0] busy,
@@ -115,6 +116,10 @@ module mpsn_cover_node
       commit.status.code inside {NodeBusy, NodeStalled});
   c_m7_sync_drops_waiting: cover property (
       commit_ok && commit.rule == RuleSync && slot_valid[commit_host]);
+
+  // An entry behind an access that the bridge holds ends with the instrument
+  // domain in reset
+  c_node_drop_behind_held: cover property (entry_drop);
 
   // DR-18: a ring-side reset cleared a valid record, then a sync op made the
   // record valid again. The flag lives outside the reset on purpose.
@@ -278,6 +283,7 @@ bind mpsn_node mpsn_cover_node u_cover_node (
     .commit_entry_valid(u_ring.u_record.commit_entry_valid),
     .member            (u_ring.u_record.member),
     .complete          (u_ring.u_record.complete),
+    .entry_drop        (u_ring.u_record.drop),
     .serve_bcast       (u_ring.u_record.serve_bcast),
     .serve_record_match(u_ring.u_record.serve_record_match),
     .busy              (busy),

@@ -192,6 +192,11 @@ module mpsn_node_record
   logic                        issue;
   host_t                       issue_host;
   queue_entry_t                issue_entry;
+  logic         [NumHosts-1:0] waiting;
+  host_t                       drop_host;
+  logic                        drop;
+  host_t                       end_host;
+  bridge_rsp_t                 end_rsp;
 
   assign bridge_busy = req_valid_q || inflight_q || rsp_pend_q;
   assign commit_any  = commit_request_i || commit_bcast_i;
@@ -225,6 +230,29 @@ module mpsn_node_record
   end
 
   assign issue = !bridge_busy && (oldest != '0);
+
+  // Entries behind the access in the bridge
+  always_comb begin
+    drop_host = '0;
+    for (int i = NumHosts - 1; i >= 0; i--) begin
+      waiting[i] = queue_q[i].valid && (serve_host_q != host_t'(i));
+      if (waiting[i]) begin
+        drop_host = host_t'(i);
+      end
+    end
+  end
+
+  // While the instrument domain is in reset, an entry waiting behind an
+  // access that the bridge holds ends at once. The held access may wait for
+  // a stopped clock to return, and the entry must not.
+  assign drop = inflight_q && inst_reset_i && (waiting != '0) && !commit_any &&
+                !(hold_valid_i && (hold_host_i == drop_host));
+
+  // The access in service ends, or else a dropped entry
+  localparam bridge_rsp_t InstResetRsp = '{code: NodeInstReset, side_effect: 1'b0, data: '0};
+
+  assign end_host = rsp_pend_q ? serve_host_q : drop_host;
+  assign end_rsp  = rsp_pend_q ? rsp_hold_q : InstResetRsp;
 
   logic unused_fields;
   assign unused_fields = ^{hdr_i.kind, hdr_i.node, hdr_i.tag, issue_entry.valid};
@@ -313,7 +341,7 @@ module mpsn_node_record
         commit_bcast_record = bcast_q[h];
         commit_entry_valid  = queue_q[h].valid;
       end
-      if (serve_host_q == host_t'(h)) begin
+      if (end_host == host_t'(h)) begin
         serve_bcast        = queue_q[h].bcast;
         serve_hdr          = queue_q[h].hdr;
         serve_bcast_valid  = bcast_q[h].valid;
@@ -449,32 +477,32 @@ module mpsn_node_record
       end
     end
 
-    // Completion of the access in service
-    if (complete) begin
-      queue_d[serve_host_q].valid  = 1'b0;
+    // Completion of the access in service or of a dropped entry
+    if (complete || drop) begin
+      queue_d[end_host].valid      = 1'b0;
       load_valid_o                 = 1'b1;
-      load_host_o                  = serve_host_q;
+      load_host_o                  = end_host;
       load_slot_o                  = '0;
       load_slot_o.hdr              = serve_hdr;
       load_slot_o.hdr.kind         = KindResponse;
       load_slot_o.hdr.node         = node_id_i;
       load_slot_o.status.final_rsp = 1'b1;
-      load_slot_o.status.code      = rsp_hold_q.code;
+      load_slot_o.status.code      = end_rsp.code;
       if (serve_bcast) begin
         if (serve_bcast_valid && (serve_bcast_seq == serve_hdr.seq) &&
-            (rsp_hold_q.code == NodeOk)) begin
-          bcast_d[serve_host_q].applied = 1'b1;
+            (end_rsp.code == NodeOk)) begin
+          bcast_d[end_host].applied = 1'b1;
         end
       end else begin
-        load_slot_o.status.side_effect = rsp_hold_q.side_effect;
-        load_slot_o.data               = rsp_hold_q.data;
+        load_slot_o.status.side_effect = end_rsp.side_effect;
+        load_slot_o.data               = end_rsp.data;
 
         // A record that has moved on to a later request is left alone
         if (serve_record_match) begin
-          record_d[serve_host_q].done            = 1'b1;
-          record_d[serve_host_q].rsp.code        = rsp_hold_q.code;
-          record_d[serve_host_q].rsp.side_effect = rsp_hold_q.side_effect;
-          record_d[serve_host_q].rsp.data        = rsp_hold_q.data;
+          record_d[end_host].done            = 1'b1;
+          record_d[end_host].rsp.code        = end_rsp.code;
+          record_d[end_host].rsp.side_effect = end_rsp.side_effect;
+          record_d[end_host].rsp.data        = end_rsp.data;
         end
       end
     end
@@ -531,6 +559,7 @@ module mpsn_node_record
                (req_valid_q || inflight_q || rsp_pend_q) |-> queue_q[serve_host_q].valid, clk_i,
                rst_ni)
   `MPSN_ASSERT(a_one_oldest, $onehot0(oldest), clk_i, rst_ni)
+  `MPSN_ASSERT(a_drop_not_served, drop |-> !complete && (drop_host != serve_host_q), clk_i, rst_ni)
   `MPSN_ASSERT(a_one_commit_kind, !(commit_request_i && commit_bcast_i), clk_i, rst_ni)
   `MPSN_ASSERT(a_no_queue_overwrite,
                commit_request_i && (commit_i.rule == RuleQueue) |-> !queue_q[commit_host].valid,
@@ -567,9 +596,9 @@ module mpsn_node_record
                           (record_d[commit_host].rsp.code == commit_i.status.code);
   assign sync_wait_commit = commit_unicast && (commit_i.rule == RuleSyncWait);
   assign state_kept = (record_d == record_q) && (queue_d == queue_q) && (bcast_d == bcast_q);
-  assign foreign_completion = complete && !serve_bcast &&
-                              !(record_q[serve_host_q].valid &&
-                                (record_q[serve_host_q].seq == serve_hdr.seq));
+  assign foreign_completion = (complete || drop) && !serve_bcast &&
+                              !(record_q[end_host].valid &&
+                                (record_q[end_host].seq == serve_hdr.seq));
 `endif
 
   `MPSN_ASSERT(a_replay_on_full_match, replay_commit |-> full_match, clk_i, rst_ni)

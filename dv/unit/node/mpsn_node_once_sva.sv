@@ -17,10 +17,11 @@ module mpsn_node_once_sva
     input logic                         req_valid_o,
     input logic                         req_ready_i,
     input host_t                        serve_host_q,
-    input logic                         complete,
+    input logic                         entry_end,
+    input host_t                        end_host,
     input logic                         serve_bcast,
     input hdr_t                         serve_hdr,
-    input bridge_rsp_t                  rsp_hold_q,
+    input bridge_rsp_t                  end_rsp,
     input logic                         load_valid_o,
     input insert_slot_t                 load_slot_o,
     input host_record_t  [NumHosts-1:0] record_q,
@@ -96,12 +97,12 @@ module mpsn_node_once_sva
           answer_q[host][commit_i.hdr.seq].data        <= commit_i.data;
         end
       end
-      if (complete && !serve_bcast) begin
-        answer_q[serve_host_q][serve_hdr.seq] <= '{
+      if (entry_end && !serve_bcast) begin
+        answer_q[end_host][serve_hdr.seq] <= '{
             valid: 1'b1,
-            code: rsp_hold_q.code,
-            side_effect: rsp_hold_q.side_effect,
-            data: rsp_hold_q.data
+            code: end_rsp.code,
+            side_effect: end_rsp.side_effect,
+            data: end_rsp.data
         };
       end
 
@@ -117,10 +118,10 @@ module mpsn_node_once_sva
           bcast_done_q[host] <= 1'b0;
         end
       end
-      if (complete && serve_bcast && (rsp_hold_q.code == NodeOk) &&
-          bcast_q[serve_host_q].valid && (bcast_q[serve_host_q].seq == serve_hdr.seq)) begin
-        bcast_done_q[serve_host_q]     <= 1'b1;
-        bcast_done_seq_q[serve_host_q] <= serve_hdr.seq;
+      if (entry_end && serve_bcast && (end_rsp.code == NodeOk) &&
+          bcast_q[end_host].valid && (bcast_q[end_host].seq == serve_hdr.seq)) begin
+        bcast_done_q[end_host]     <= 1'b1;
+        bcast_done_seq_q[end_host] <= serve_hdr.seq;
       end
     end
   end
@@ -197,10 +198,11 @@ bind mpsn_node_record mpsn_node_once_sva u_once_sva (
     .req_valid_o     (req_valid_o),
     .req_ready_i     (req_ready_i),
     .serve_host_q    (serve_host_q),
-    .complete        (complete),
+    .entry_end       (complete || drop),
+    .end_host        (end_host),
     .serve_bcast     (serve_bcast),
     .serve_hdr       (serve_hdr),
-    .rsp_hold_q      (rsp_hold_q),
+    .end_rsp         (end_rsp),
     .load_valid_o    (load_valid_o),
     .load_slot_o     (load_slot_o),
     .record_q        (record_q),

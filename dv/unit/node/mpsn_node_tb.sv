@@ -2311,6 +2311,7 @@ module mpsn_node_tb;
       "m7":      test_m7();
       "inst_reset_sweep": test_inst_reset_sweep();
       "clock_stop":       test_clock_stop();
+      "stop_queue":       test_stop_queue();
       "hec_escape":       test_hec_escape();
       "reset_sync_retry": test_reset_sync_retry();
       "false_phase":      test_false_phase();

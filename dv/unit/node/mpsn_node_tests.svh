@@ -1370,6 +1370,132 @@ task automatic test_clock_stop();
 endtask
 
 // ===========================================================================
+// Entries queued behind an access when the clock stops
+// ===========================================================================
+
+localparam int QueueStopSeen = 64;
+localparam int QueueInsertWait = 96;
+
+// Sends a write of the host and expects it queued
+task automatic queue_write(string what, int host, reg_addr_t addr, word_t data, output hdr_t h,
+                           output int mark);
+  obs_t o;
+  h = req_hdr(host, PktWrite, addr, 1'b0, next_seq[host]);
+  next_seq[host]++;
+  mark = observed.size();
+  send_logged(h, data, '0);
+  expect_answer({what, ": PENDING"}, h, mark, 1'b0, NodeOk, 1'b0, '0, 1'b1, o);
+endtask
+
+// Expects a queued write ended with INST_RESET within the time to see the
+// stop and to insert the answer
+task automatic expect_dropped(string what, hdr_t h, int mark, int stopped);
+  obs_t o;
+  bit   found;
+  wait_answer(h, mark, 1'b1, QueueStopSeen + QueueInsertWait, o, found);
+  check(found, {what, ": no FINAL with the clock stopped"});
+  if (found) begin
+    check(o.plain[62:59] == NodeInstReset, $sformatf("%s: code %0d, expected %0d", what,
+                                                     o.plain[62:59], NodeInstReset));
+    $display("NOTE    %s ended %0d cycles after the clock stopped", what, o.cycle - stopped);
+  end
+endtask
+
+// Writes of hosts 1 and 2 are queued behind a write of host 0 that the
+// instrument holds, and the clock stops. The queued writes end with
+// INST_RESET while the clock stays stopped, and the held write completes once
+// it runs. Then the same with host 0's write not yet raised, which ends with
+// BRIDGE_TIMEOUT. No queued write is ever applied.
+task automatic test_stop_queue();
+  localparam word_t Held = 32'h5800_0030;
+  hdr_t  h;
+  hdr_t  behind[3];
+  int    marks[3];
+  obs_t  o;
+  word_t record;
+  bit    found;
+  int    mark;
+  int    stopped;
+  int    ahead;
+  int    accesses;
+  sync_host(0, 7'd0, 7'd0, record);
+  sync_host(1, 7'd0, 7'd0, record);
+  sync_host(2, 7'd0, 7'd0, record);
+
+  // Held write of host 0, raised, and two writes queued behind it
+  ack_min = 1000;
+  ack_max = 1000;
+  queue_write("held write", 0, 16'h0030, Held, h, mark);
+  while (!held_valid && (cycle < 1_000_000)) begin
+    @(negedge clk);
+  end
+  check(held_valid, "held write: never raised");
+  for (int k = 1; k < 3; k++) begin
+    queue_write($sformatf("write of host %0d behind the held one", k), k, reg_addr_t'(16'h0030 + k),
+                32'h5800_0030 + k, behind[k], marks[k]);
+  end
+  check(held_valid, "held write: acknowledged before the clock stopped");
+  accesses = inst_accesses;
+  @(negedge clk);
+  inst_clock(1'b0);
+  stopped = cycle;
+  for (int k = 1; k < 3; k++) begin
+    expect_dropped($sformatf("write of host %0d behind the held one", k), behind[k], marks[k],
+                   stopped);
+  end
+
+  // A retry of a dropped write is replayed from the record
+  behind[1].retry = 1'b1;
+  behind[1].tag   = behind[1].tag + 4'd1;
+  mark = observed.size();
+  send_logged(behind[1], 32'h5800_0031, '0);
+  expect_answer("retry of a dropped write", behind[1], mark, 1'b1, NodeInstReset, 1'b1, '0, 1'b1, o);
+
+  // The held write is neither answered nor dropped past its timeout
+  wait_cycles(1024 + 2 * QueueStopSeen);
+  check(held_valid && inst_req, "held write dropped with the clock stopped");
+  wait_answer(h, 0, 1'b1, 1, o, found);
+  check(!found, "held write answered FINAL with the clock stopped");
+  restart_clock();
+  expect_answer("held write", h, 0, 1'b1, NodeOk, 1'b0, '0, 1'b1, o);
+  wait_cycles(300);
+  check(inst_accesses == accesses + 1, "instrument access other than the held write");
+  check(writes_of('h30, Held) == 1, "held write not applied once");
+
+  // Host 0's write not yet raised when the clock stops, host 1's queued
+  // behind it. The first ends with BRIDGE_TIMEOUT and the second with
+  // INST_RESET, both with the clock stopped.
+  set_local(16'h8003, 32'd200);
+  h = req_hdr(0, PktWrite, 16'h0033, 1'b0, next_seq[0]);
+  next_seq[0]++;
+  behind[1] = req_hdr(1, PktWrite, 16'h0034, 1'b0, next_seq[1]);
+  next_seq[1]++;
+  accesses = inst_accesses;
+  ahead    = drive_q.size();
+  mark     = observed.size();
+  send_logged(h, 32'h5800_0033, '0);
+  send_logged(behind[1], 32'h5800_0034, '0);
+  wait_cycles(ahead + 16 + 20);
+  check(!inst_req && (inst_accesses == accesses), "write raised before its clock stopped");
+  inst_clock(1'b0);
+  stopped = cycle;
+  wait_answer(h, mark, 1'b1, 200 + QueueStopSeen + QueueInsertWait, o, found);
+  check(found && (o.plain[62:59] == NodeBridgeTmo), "write not raised: no BRIDGE_TIMEOUT");
+  expect_dropped("write behind one not raised", behind[1], mark, stopped);
+  wait_cycles(200);
+  @(negedge clk);
+  inst_clock(1'b1);
+  wait_cycles(300);
+  check(inst_accesses == accesses, "instrument access after the clock restarted");
+  check((writes_of('h31, 32'h5800_0031) == 0) && (writes_of('h32, 32'h5800_0032) == 0) &&
+        (writes_of('h33, 32'h5800_0033) == 0) && (writes_of('h34, 32'h5800_0034) == 0),
+        "a write that ended with the clock stopped was applied");
+  access("write after the clock restarted", 2, PktWrite, 16'h0035, 32'h5800_0035, '0, NodeOk, '0,
+         1'b1, h);
+  finish_checks(1'b1);
+endtask
+
+// ===========================================================================
 // Instrument reset around a request's last byte
 // ===========================================================================
 
