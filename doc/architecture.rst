@@ -321,9 +321,25 @@ leaves no two flops in disagreement. The ring side waits eight cycles after
 the hold, long enough for a raise that beat it to show, and then answers
 ``BRIDGE_TIMEOUT`` unless it has seen the request flop rise since the
 hand-over. A rise counts only after the hand-over, because a request raised
-before a ring-side reset can still be on the port. The hold stays set until
-the instrument side has answered the abort, which it does without a raise
-once its clock runs.
+before a ring-side reset can still be on the port. The request flop stays
+low for at least two instrument cycles between accesses, so the ring side
+sees it fall before the next rise. The hold stays set until the instrument
+side has answered the abort, which it does without a raise once its clock
+runs.
+
+A ring-side reset sets the hold as well, and the ring side releases it only
+after seeing the instrument side's ready flag low. That side drops the flag
+on the edge at which it sees the reset, and on the same edge drops every
+request that it has not raised. The release and the reset cross through
+separate synchronizers, so without this order the instrument side could
+find the hold released and the abort cleared one edge before it saw the
+reset, and raise an access that had already ended with ``BRIDGE_TIMEOUT``.
+
+The node ends a queued access with ``INST_RESET``, without handing it over,
+while the bridge reports the instrument domain in reset. An access queued
+behind one that the bridge holds is ended the same way through the
+completion path, in a cycle in which no commit or completion uses it, so no
+entry waits for a stopped clock to return.
 
 Delineator
 ==========

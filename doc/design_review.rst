@@ -429,6 +429,66 @@ way, by a concrete failing case. They are listed below.
      - ``ring_bcast_wait_1`` and ``ring_bcast_wait_fail0`` (both failed on
        the earlier design), ``ring_bcast_absent_1`` and
        ``ring_bcast_short_1``
+   * - DR-30
+     - A write is handed over and the instrument clock stops before its
+       raise. The timeout meets the stopped clock and the write ends
+       ``BRIDGE_TIMEOUT``. A ring-side reset alone follows, and the clock
+       runs again. With the clock stopped through the reset the write was
+       never raised, but a reset that met the first edge of the restarted
+       clock cleared the hold and the abort while the crossing still showed
+       the ring side up, and the write was raised and applied.
+     - high
+     - A ring-side reset sets the raise hold, and the hold stays set until
+       the instrument side has seen the reset and dropped every request it
+       had not raised. A request handed over before that reset is raised
+       after it only by an edge that meets the reset ("Instrument Bridge"
+       and its Stopped instrument clock).
+     - ``bridge_stop_reset`` (failed on the earlier design in its resets at
+       a restart), ``bridge_random_1``, ``bridge_random_2`` and
+       ``bridge_clock_stop``, whose check of requests raised after a
+       ring-side reset allows one edge
+   * - DR-31
+     - An access raised before a ring-side reset is held by the instrument.
+       The next access is handed over behind it, is raised after it is
+       acknowledged, and its clock stops before its own acknowledge and
+       stays stopped past its timeout. Were ``inst_req_o`` to stay high from
+       one access to the next, the ring side would see no rise since the
+       hand-over and end the access ``BRIDGE_TIMEOUT``, and it would be
+       applied when the clock runs. The design keeps ``inst_req_o`` low for
+       the two instrument cycles in which the next request is taken and
+       checked, so the rise is seen and the access completes with its own
+       result.
+     - high
+     - None in the RTL. The port states the gap of at least two cycles
+       between accesses ("Ports", Ring node), and assertion
+       ``a_inst_req_gap`` checks it.
+     - ``bridge_held`` (passed on the earlier design)
+   * - DR-32
+     - The clock stops between the read's acknowledge and the write of a
+       compare-and-write. Were ``inst_req_o`` to fall between them, a hold
+       set after the read would keep the write from being raised. The
+       design keeps ``inst_req_o`` high from the read's acknowledge to the
+       write's, so the hold, which only acts before a raise, never comes
+       between them and the pair completes once the clock runs.
+     - low
+     - None in the RTL. The port and the bridge state that ``inst_req_o``
+       stays high between the read and the write ("Ports", Ring node, and
+       "Instrument Bridge").
+     - ``bridge_held`` (passed on the earlier design)
+   * - DR-33
+     - Writes of hosts 1 and 2 are queued behind a write of host 0 that the
+       instrument holds raised, and the clock stops. The queued writes
+       waited for the clock to return, their hosts' retries were answered
+       PENDING until their budgets ended ``TIMEOUT``, and both were applied
+       after the restart. Behind a write that was not raised they already
+       ended ``INST_RESET`` once that write ended ``BRIDGE_TIMEOUT``.
+     - low
+     - While the node reports the instrument domain in reset, every queued
+       access that the bridge has not taken ends ``INST_RESET`` at once,
+       also behind an access that the bridge holds ("Instrument Bridge",
+       Stopped instrument clock).
+     - ``node_stop_queue`` (failed on the earlier design) and
+       ``node_clock_stop``
 
 Wavelength-Lock Controller
 ==========================

@@ -115,8 +115,10 @@ Port                    Dir  Width  Function
 The instrument port uses a request and acknowledge handshake on
 ``inst_clk_i``. The node holds ``inst_req_o`` and the address, write flag and
 write data stable from the cycle the request is raised until the cycle in
-which ``inst_ack_i`` is high, and that cycle completes the access. The next
-request can be raised in the following cycle. A read returns
+which ``inst_ack_i`` is high, and that cycle completes the access. Between
+two accesses ``inst_req_o`` is low for at least two cycles, except between
+the read and the write of a compare-and-write, where it stays high from the
+read's acknowledge to the write's. A read returns
 ``inst_rdata_i`` and ``inst_side_effect_i`` in its acknowledge cycle. The
 side-effect flag is set by registers whose read changes their state, such as
 clear-on-read status. An instrument can hold ``inst_ack_i`` low for any
@@ -668,16 +670,21 @@ the stalled request is answered PENDING by rule 2, never ``STALLED``.
 An access is raised on ``inst_req_o`` four to five instrument cycles after
 the hand-over, and its result reaches the ring side four to five core cycles
 after the acknowledge. Once the read of a compare-and-write is raised, its
-write follows even when an abort arrives. ``BRIDGE_TIMEOUT`` and
+write follows even when an abort or a hold arrives, because ``inst_req_o``
+does not fall between them. ``BRIDGE_TIMEOUT`` and
 ``INST_RESET`` carry zero data and no side-effect flag. The node reports the
 instrument domain in reset (rule 7 and ``NODE_STATUS[5]``) whenever the
 crossing is down or the instrument clock is stopped. The crossing is down
 for about 20 core cycles after a ring-side reset, and for as long as the
 instrument clock stays stopped after one. The ring side sees an instrument
 reset or a stopped clock within 64 core cycles.
-A request handed over before a ring-side reset can still be raised, at most
-once, on the first two instrument edges after that reset, and its result is
-dropped. The instrument registers are expected to be reset by
+A ring-side reset sets the raise hold described below, and the hold stays
+set until the instrument side has seen that reset and dropped every request
+it had not raised. A request handed over before a ring-side reset is
+therefore raised after it only by an instrument edge that meets the reset.
+An access raised before the reset, and the write of its compare-and-write,
+still complete, and their results are dropped. The instrument registers are
+expected to be reset by
 ``inst_rst_ni``, so an access caught by an instrument reset is either not
 applied or cleared with the register.
 
@@ -688,8 +695,11 @@ The ring side takes the instrument clock as stopped when it has seen no
 rising edge of ``inst_clk_i`` for 48 core cycles, so it reports the stop
 within 64 core cycles of the last edge, and a clock of 10 MHz or more is
 never taken as stopped. It stops reporting it within 64 core cycles of the
-first edge after the stop. While the clock is stopped no access is handed
-over, and a queued access that reaches the bridge ends with ``INST_RESET``.
+first edge after the stop. While the node reports the instrument domain in
+reset, for a stopped clock or a reset, no access is handed over, and every
+queued access that the bridge has not taken ends with ``INST_RESET``
+within a few core cycles, also one queued behind an access that the bridge
+holds.
 
 When the bridge timeout of an access meets a stopped clock, the ring side
 holds the instrument side from raising it. The hold acts without an
@@ -697,6 +707,9 @@ instrument edge and is released on the instrument clock, so an access still
 in the crossing when the clock stopped cannot be raised after the ring side
 has answered. Unless the access was seen raised after its hand-over, the
 ring side then ends it with ``BRIDGE_TIMEOUT`` with the clock still stopped.
+A ring-side reset after that answer keeps the hold set, and an instrument
+reset clears the request, so an access that ended with ``BRIDGE_TIMEOUT`` is
+not raised after either reset, whenever the clock runs again.
 The bridge takes no further access until the instrument side has dropped
 the request, which it does in a few instrument cycles once its clock runs.
 The outcome for an access handed over before the clock stopped is listed
@@ -710,7 +723,8 @@ handed over, not yet raised      ends with ``BRIDGE_TIMEOUT`` within 64 core cyc
                                  raised afterwards
 raised, not acknowledged         held on ``inst_req_o`` with the bridge stalled from the timeout
                                  and its retries answered PENDING, then completes once with its
-                                 own result when the clock runs again
+                                 own result when the clock runs again, while the accesses
+                                 queued behind it end with ``INST_RESET``
 acknowledged                     ends with its own result, with the clock still stopped
 ===============================  ==============================================================
 

@@ -42,13 +42,16 @@ Testbench               Tests                        Coverage
                                                      of the three reduced builds
 ``dv/unit/node``        ``node_*``                   the node against its own transaction model, every decision rule, records,
                                                      insertion and drain, broadcast, delineation, bridge timeout, stopped
-                                                     instrument clock, resets, counters at saturation, writes cut by a
-                                                     transmitter reset
+                                                     instrument clock with entries queued behind a held access, resets,
+                                                     counters at saturation, writes cut by a transmitter reset
 ``dv/unit/ring``        ``ring_*``                   the ring controller with behavioural nodes, every operation, errors,
                                                      late and unserved answers, fail-fast, reset, throughput on 64 nodes
 ``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets,
                                                      the clock stopped at each step of the crossing and restarted around the
-                                                     timeout, and a 10 MHz instrument clock
+                                                     timeout, each reset alone before and after the answer to a stopped
+                                                     access and at a restart, an access held across a ring-side reset, a
+                                                     compare-and-write stopped between its read and write, and a 10 MHz
+                                                     instrument clock
 ``dv/unit/txrx``        ``txrx_*``                   transmitter to receiver through a corrupting ring, recovery manager
 ``dv/unit/delin``       ``delin_*``                  delineation from HUNT, garbage, slips, lock moves and non-default ALPHA, DELTA,
                                                      and sweeps of the resynchronization bound at every DELTA
@@ -710,7 +713,9 @@ are named with the ``a_`` and ``v_`` prefixes of the newer blocks, and every
 failed check of a testbench now ends its run at once. The final RTL of the
 release also scrambles the payload with a key register that steps as the
 CRC-16 register, watches the instrument clock in the node bridge with a
-raise hold, keeps a broadcast waiting for a silent node until it is marked
+raise hold that a ring-side reset also sets, ends the node's queued accesses
+behind a held one while the instrument domain is in reset, keeps a
+broadcast waiting for a silent node until it is marked
 failed, holds a failing delineator lock with the lock moves at the node and
 the receiver, and counts a wavelength lock entered and lost in one operation
 as a loss of lock.
@@ -899,6 +904,13 @@ verification documents, section Known Issues.
        of one cycle as well, in a run of a changed copy made as a probe.
        A hold that meets an instrument edge can leave the request flop
        metastable for part of a cycle, which no simulation shows.
+   * - Ring-side reset at a clock restart
+     - ``bridge_stop_reset`` reaches a ring-side reset that meets the first
+       edge of a restarted instrument clock by forcing the crossing's bits
+       other than the abort to arrive 2 ns late, within the one core cycle
+       that the constraints allow. The simulator resolves no synchronizer
+       late, so the same order of arrival caused by metastability is
+       covered only through this model.
    * - Resynchronization at DELTA 1
      - The requirement's DELTA+1 packet times after a garbage burst is
        missed at DELTA 1 in 12 of 6,000 bursts of ``delin_sweep_delta1``,

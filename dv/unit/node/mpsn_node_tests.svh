@@ -1343,8 +1343,8 @@ task automatic test_clock_stop();
   local_read(2, 16'h8008, value);
   check(!value[5] && !value[4], $sformatf("NODE_STATUS %08h after the clock restarted", value));
 
-  // A write queued behind the stopped one reaches the bridge with the clock
-  // stopped and ends with INST_RESET
+  // A write queued behind the stopped one ends with INST_RESET with the clock
+  // stopped
   set_local(16'h8003, 32'd200);
   h = req_hdr(0, PktWrite, 16'h0011, 1'b0, next_seq[0]);
   next_seq[0]++;
