@@ -789,7 +789,7 @@ the release's RTL.
      - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
      - ``mpsn_ctrl`` -9.9 ps, missed, two equal runs, ``mpsn_node``
-       +185.4 ps
+       +128.1 ps
      - +18.1 ps
      - +102.9 ps, two equal runs
      - +26.6 ps, five equal runs
@@ -797,7 +797,7 @@ the release's RTL.
      - every unit routed with no DRC and no negative slack and proved
        equal, the worst at setup +43.9/+245.1 ps (``mpsn_csr``) and hold
        +0.0/+0.0 ps (``mpsn_host_router``, ports wired through), the node
-       at setup +539.2/+973.3 ps and the ring controller at +239.3/+822.4
+       at setup +535.5/+972.2 ps and the ring controller at +239.3/+822.4
        ps
      - setup +127.2/+292.5 ps, hold +61.0/+16.3 ps, proved equal
      - setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, trip path 198.5 ps,

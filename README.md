@@ -267,8 +267,8 @@ run again in this release's last revision.
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
 | Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | missed, -9.9 ps worst setup slack in two equal runs, on a path into the fault log's overflow count | `make synth-mpsn_ctrl`, `make gl-ctrl` |
-| Synthesis of `mpsn_node`, slow corner | 2222 ps | +185.4 ps worst setup slack | `make synth-mpsn_node` |
-| Layout of the node, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +539.2/+973.3 ps, hold +23.0/+19.0 ps, crossings +1882.7/+2071.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_node` |
+| Synthesis of `mpsn_node`, slow corner | 2222 ps | +128.1 ps worst setup slack | `make synth-mpsn_node` |
+| Layout of the node, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +535.5/+972.2 ps, hold +23.5/+13.4 ps, crossings +1872.0/+2066.7 ps, routed netlist proved equal | `make pnr-unit-mpsn_node` |
 | Layout of one ring controller, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +239.3/+822.4 ps, hold +55.9/+25.1 ps, routed netlist proved equal | `make pnr-unit-mpsn_ring_ctrl` |
 | Synthesized and routed node from unknown state, node test | outputs known from reset, test passes | passed on both netlists | `make pnr-gl-mpsn_node`, `make pnr-gl-routed-mpsn_node` |
 | Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,135 cycles checked | `make gl-ctrl` |
