@@ -949,6 +949,14 @@ module mpsn_node_bridge_tb;
     end
   endtask
 
+  // Orphans left at the end own whatever is still logged
+  task automatic settle_orphans();
+    core_cycles(500);
+    take_orphans(0);
+    finish_orphans();
+    drain_resets();
+  endtask
+
   // ===========================================================================
   // Clock stop phases
   // ===========================================================================
@@ -1100,10 +1108,7 @@ module mpsn_node_bridge_tb;
     slow_clock(40);
     random_traffic(100);
 
-    core_cycles(500);
-    take_orphans(0);
-    finish_orphans();
-    drain_resets();
+    settle_orphans();
     $display("INFO    stop seen at most %0.2f ns after the last instrument edge", stop_latency_max);
     $display("INFO    ok %0d mismatch %0d timeout %0d inst_reset %0d", count_ok, count_mismatch,
              count_timeout, count_reset);
@@ -1233,10 +1238,7 @@ module mpsn_node_bridge_tb;
     $display("INFO    %0d ring-side resets at a restart", count_restart_cases);
     random_traffic(100);
 
-    core_cycles(500);
-    take_orphans(0);
-    finish_orphans();
-    drain_resets();
+    settle_orphans();
     $display("INFO    ok %0d mismatch %0d timeout %0d inst_reset %0d orphan accesses %0d",
              count_ok, count_mismatch, count_timeout, count_reset, count_orphan_done);
     if (count_reset_before == 0 || count_reset_after == 0 || count_restart_cases == 0 ||
@@ -1364,10 +1366,7 @@ module mpsn_node_bridge_tb;
     end
     random_traffic(100);
 
-    core_cycles(500);
-    take_orphans(0);
-    finish_orphans();
-    drain_resets();
+    settle_orphans();
     $display("INFO    ok %0d mismatch %0d timeout %0d inst_reset %0d CAS writes %0d", count_ok,
              count_mismatch, count_timeout, count_reset, count_cas_write);
     if (count_held_before == 0 || count_held_after == 0 || count_cas_held == 0 ||
@@ -1449,10 +1448,7 @@ module mpsn_node_bridge_tb;
     random_traffic(300);
 
     // Orphans left at the end own whatever is still logged
-    core_cycles(500);
-    take_orphans(0);
-    finish_orphans();
-    drain_resets();
+    settle_orphans();
 
     $display("INFO    ok %0d mismatch %0d timeout %0d inst_reset %0d stalls %0d", count_ok,
              count_mismatch, count_timeout, count_reset, count_stalled);
