@@ -260,6 +260,15 @@ the first three are named.
    * - ``c_bridge_abort_in_cas``
      - abort pending while a compare-and-write goes on from its read to its write
      - ``bridge_random_1``, ``bridge_random_2``
+   * - ``c_bridge_raise_held``
+     - a request ready to raise meets the raise hold (also DR-30)
+     - ``bridge_random_1``, ``bridge_random_2``, ``bridge_clock_stop`` and more
+   * - ``c_bridge_reset_hold_stopped``
+     - the raise hold set by a ring-side reset meets a stopped instrument clock (also DR-30)
+     - ``bridge_random_1``, ``bridge_random_2``, ``bridge_clock_stop`` and more
+   * - ``c_node_drop_behind_held``
+     - an access queued behind one that the bridge holds ends INST_RESET (also DR-33)
+     - ``node_clock_stop``, ``node_stop_queue``
    * - ``c_mark_bad_hec``
      - bad HEC of a converted request
      - ``tb_reset_core``, ``tb_integrity_write``, ``tb_integrity_read`` and more
