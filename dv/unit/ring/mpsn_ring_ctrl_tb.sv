@@ -45,6 +45,7 @@ module mpsn_ring_ctrl_tb #(
   logic                        tick = 1'b0;
   logic                        resync = 1'b0;
   logic         [NumNodes-1:0] failed_clear = '0;
+  logic         [NumNodes-1:0] isr_clear = '0;
   logic         [NumHosts-1:0] host_reset = '0;
   logic         [NumHosts-1:0] req_valid = '0;
   host_req_t    [NumHosts-1:0] req = '0;
@@ -75,7 +76,7 @@ module mpsn_ring_ctrl_tb #(
       .cfg_i         (cfg),
       .tick_i        (tick),
       .resync_i      (resync),
-      .failed_clear_i(failed_clear),
+      .failed_clear_i(failed_clear | isr_clear),
       .host_reset_i  (host_reset),
       .req_valid_i   (req_valid),
       .req_i         (req),
@@ -503,9 +504,27 @@ module mpsn_ring_ctrl_tb #(
     end
   endtask
 
+  function automatic bit busy_hosts();
+    return completed + lost < accepted || queued[0].size() + queued[1].size() +
+        queued[2].size() > 0 || req_valid != '0;
+  endfunction
+
   task automatic wait_idle();
-    while (completed + lost < accepted || queued[0].size() + queued[1].size() + queued[2].size() > 0 ||
-           req_valid != '0) begin
+    while (busy_hosts()) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // A request still open after the limit counts as hung, and the test stops
+  task automatic wait_idle_within(int unsigned limit, string what);
+    int unsigned start;
+    start = cycles;
+    while (busy_hosts()) begin
+      if (cycles - start > limit) begin
+        fail($sformatf("%s: requests still open %0d cycles later", what, limit));
+        $display("TEST FAILED");
+        $fatal(1, "%0d errors", errors);
+      end
       @(posedge clk);
     end
   endtask
@@ -1078,6 +1097,7 @@ module mpsn_ring_ctrl_tb #(
   int          open_phase      [NumHosts] [NumNodes];
   int          bcast_first_tx = -1;
   seq_t        bcast_first_seq;
+  seq_t        bcast_last_seq;
   int unsigned bcast_tx_after  [$];
   int unsigned present_cycle   [NumHosts] [int];
 
@@ -1132,6 +1152,7 @@ module mpsn_ring_ctrl_tb #(
     h = int'(p.hdr.host);
     n = int'(p.hdr.node);
     if (p.hdr.kind == KindBroadcast && h == 0) begin
+      bcast_last_seq = p.hdr.seq;
       if (bcast_first_tx < 0) begin
         bcast_first_tx  = int'(p.cycle);
         bcast_first_seq = p.hdr.seq;
@@ -1748,11 +1769,25 @@ module mpsn_ring_ctrl_tb #(
     return count;
   endfunction
 
+  // Short phases for the sync stage tests
+  localparam int WaitAttempt = 500;
+  localparam int WaitRetry = 1;
+  localparam int WaitQuarantine = 600;
+  localparam int PhaseTime = (WaitRetry + 1) * WaitAttempt + 16;
+
+  // Members of group 0, set by host 1 so that every pair of host 0 is still
+  // unsynchronized
+  task automatic bcast_wait_setup();
+    repeat (QuarantineTime + 32) @(posedge clk);
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      directed(1, OpWrite, node_t'(n), 16'h8001, 32'h1, CplOk);
+    end
+    cfg.attempt_time = WaitAttempt;
+    cfg.retry_limit = WaitRetry;
+    cfg.quarantine_time = WaitQuarantine;
+  endtask
+
   task automatic run_bcast_wait();
-    localparam int Attempt = 500;
-    localparam int Retry = 1;
-    localparam int Quarantine = 600;
-    localparam int PhaseTime = (Retry + 1) * Attempt + 16;
     ticket_t ticket;
     int      silent;
     int      first;
@@ -1760,17 +1795,8 @@ module mpsn_ring_ctrl_tb #(
     int      bound;
     int      count;
 
-    // members of group 0, set by host 1 so that every pair of host 0 is
-    // still unsynchronized
     silent = int'(num_nodes);
-    repeat (QuarantineTime + 32) @(posedge clk);
-    for (int n = 0; n < int'(num_nodes); n++) begin
-      directed(1, OpWrite, node_t'(n), 16'h8001, 32'h1, CplOk);
-    end
-    cfg.attempt_time = Attempt;
-    cfg.retry_limit  = Retry;
-    cfg.quarantine_time = Quarantine;
-
+    bcast_wait_setup();
     first = phases.size();
     bcast_first_tx = -1;
     if (fail_limit != 0) begin
@@ -1800,7 +1826,7 @@ module mpsn_ring_ctrl_tb #(
       if (count != int'(fail_limit)) begin
         fail($sformatf("%0d sync phases to the silent node, FAIL_LIMIT is %0d", count, fail_limit));
       end
-      if (span < int'(fail_limit) * (Retry + 1) * Attempt) begin
+      if (span < int'(fail_limit) * (WaitRetry + 1) * WaitAttempt) begin
         fail($sformatf("broadcast ended %0d cycles after acceptance, before its sync phases", span));
       end
       if (!status.failed[silent]) begin
@@ -1828,6 +1854,24 @@ module mpsn_ring_ctrl_tb #(
         if (u_ring.reg_read(n, 16'h00F0) != u_ring.reg_init(n, 16'h00F0)) begin
           fail($sformatf("node %0d applied a broadcast that ended NOT_SENT", n));
         end
+      end
+
+      // Every later broadcast of the host ends the same way, after one sync
+      // phase to the silent node and none to the members, which stay synced
+      first = phases.size();
+      bcast_req(0, 0, 16'h00F0, 32'hF0F0_0003, num_nodes, CplNotSent, -1, ticket);
+      wait_idle();
+      if (sync_phases_of(0, silent, first) != 1) begin
+        fail($sformatf("%0d sync phases to the silent node in the second broadcast",
+                       sync_phases_of(0, silent, first)));
+      end
+      for (int n = 0; n < int'(num_nodes); n++) begin
+        if (sync_phases_of(0, n, first) != 0) begin
+          fail($sformatf("node %0d synced again after a broadcast that ended NOT_SENT", n));
+        end
+      end
+      if (bcast_first_tx >= 0) begin
+        fail($sformatf("broadcast packet sent at cycle %0d with FAIL_LIMIT 0", bcast_first_tx));
       end
 
       // the wait ends for good once NODE_COUNT leaves the silent node out
@@ -1860,6 +1904,324 @@ module mpsn_ring_ctrl_tb #(
       fail("node 1 marked failed after one unanswered sync phase");
     end
     expect_bcast(members_of(0), 16'h00F1, 32'hF1F1_0001);
+  endtask
+
+  // ===========================================================================
+  // Broadcast sync stage
+  // ===========================================================================
+
+  // Phases of broadcasts, counted at their tag allocation
+  int unsigned bcast_allocs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.alloc_valid && u_dut.u_engine.slot[u_dut.alloc_tag].op == OpBroadcast) begin
+      bcast_allocs++;
+    end
+  end
+
+  // Firmware that clears each new failed mark a set number of cycles after
+  // it is raised, as an interrupt handler would. A negative delay stops it.
+  int                  clear_delay = -1;
+  int unsigned         clear_due        [NumNodes];
+  bit                  clear_armed      [NumNodes];
+  logic [NumNodes-1:0] isr_failed_q = '0;
+
+  always @(posedge clk) begin
+    isr_clear <= '0;
+    if (rst_n && clear_delay >= 0) begin
+      for (int n = 0; n < NumNodes; n++) begin
+        if (status.failed[n] && !isr_failed_q[n]) begin
+          clear_armed[n] = 1'b1;
+          clear_due[n]   = cycles + clear_delay;
+        end
+        if (clear_armed[n] && cycles >= clear_due[n]) begin
+          isr_clear[n]   <= 1'b1;
+          clear_armed[n] = 1'b0;
+        end
+      end
+    end
+    isr_failed_q <= status.failed;
+  end
+
+  task automatic clear_every_mark();
+    failed_clear <= '1;
+    @(posedge clk);
+    failed_clear <= '0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // A reserve of host 1 is accepted at each phase of host 0's broadcast, on
+  // the silent node and on a member. The broadcast goes on through its sync
+  // stage and completes, host 0's next write follows it, and the reserve
+  // completes once the broadcast's last tag has left quarantine.
+  task automatic run_bcast_reserve();
+    host_req_t r;
+    ticket_t   bticket;
+    ticket_t   rticket;
+    ticket_t   wticket;
+    word_t     data;
+    int        silent;
+    int        steps;
+    int        node;
+    int        first;
+    int        span;
+    int        gap;
+    int        bound;
+
+    silent = int'(num_nodes);
+    steps  = int'(num_nodes) + int'(fail_limit) + 1;
+    bound  = steps * PhaseTime + 32 + 64;
+    bcast_wait_setup();
+    for (int step = 1; step <= steps; step++) begin
+      for (int target = 0; target < 2; target++) begin
+        node = (target == 0) ? silent : 1;
+        clear_every_mark();
+        data  = 32'hF2F2_0000 + 32'(2 * step + target);
+        first = int'(bcast_allocs);
+        bcast_req(0, 0, 16'h00F2, data, num_nodes, CplOk, num_nodes, bticket);
+        wticket = next_ticket[0];
+        submit_write(0, 0, 16'h00F3, ~data);
+        while (int'(bcast_allocs) < first + step) begin
+          @(posedge clk);
+        end
+        rticket = next_ticket[1];
+        r = '0;
+        r.host = 1;
+        r.op = OpReserve;
+        r.node = node_t'(node);
+        submit(r, int'(CplOk));
+        wait_idle_within(2 * bound + WaitQuarantine, $sformatf(
+                         "reserve of node %0d at phase %0d of the broadcast", node, step));
+
+        span = int'(done_cycle[0][int'(bticket)]) - int'(accept_cycle[0][int'(bticket)]);
+        gap  = int'(present_cycle[1][int'(rticket)]) - int'(present_cycle[0][int'(bticket)]);
+        $display("reserve of node %0d at phase %0d: broadcast ended after %0d cycles, reserve %0d later",
+                 node, step, span, gap);
+        if (span > bound) begin
+          fail($sformatf("phase %0d: broadcast ended %0d cycles after acceptance, bound %0d",
+                         step, span, bound));
+        end
+        if (gap > WaitQuarantine + 16 + 200 ||
+            (accept_cycle[1][int'(rticket)] < done_cycle[0][int'(bticket)] &&
+             gap < WaitQuarantine - 48)) begin
+          fail($sformatf("phase %0d: reserve of node %0d presented %0d cycles after the broadcast, quarantine %0d",
+                         step, node, gap, WaitQuarantine));
+        end
+        if (done_cycle[0][int'(wticket)] <= done_cycle[0][int'(bticket)]) begin
+          fail($sformatf("phase %0d: host 0's write completed ahead of its broadcast", step));
+        end
+        expect_bcast(members_of(0), 16'h00F2, data);
+        directed(1, OpRelease, node_t'(node), 0, 0, CplOk);
+      end
+    end
+  endtask
+
+  // Two silent nodes, and firmware clears each failed mark soon after it is
+  // raised. A broadcast never goes back to a node it has passed, so it syncs
+  // every node once, waiting FAIL_LIMIT phases on each silent one, and is
+  // sent. The clear restarts the node's count of timeouts, so the next
+  // broadcast waits as long again.
+  task automatic run_bcast_clear();
+    int      delays[6] = '{0, 1, 3, 8, 300, 1500};
+    ticket_t ticket;
+    word_t   data;
+    int      first;
+    int      span;
+    int      bound;
+    int      count;
+
+    bound = (int'(num_nodes + 2) * int'(fail_limit + 1) + 1) * PhaseTime + 32 + 64;
+    bcast_wait_setup();
+    for (int i = 0; i < 6; i++) begin
+      clear_delay = -1;
+      clear_every_mark();
+      clear_delay = delays[i];
+      for (int b = 0; b < 2; b++) begin
+        while (status.failed != '0) begin
+          @(posedge clk);
+        end
+        repeat (clear_delay + 4) @(posedge clk);
+        data  = 32'hF4F4_0000 + 32'(2 * i + b);
+        first = phases.size();
+        bcast_req(0, 0, 16'h00F4, data, num_nodes, CplOk, num_nodes, ticket);
+        wait_idle_within(3 * bound, $sformatf("clear after %0d cycles, broadcast %0d",
+                                              delays[i], b));
+        span = int'(done_cycle[0][int'(ticket)]) - int'(accept_cycle[0][int'(ticket)]);
+        $display("clear after %0d cycles, broadcast %0d: ended after %0d cycles, bound %0d",
+                 delays[i], b, span, bound);
+        if (span > bound) begin
+          fail($sformatf("clear after %0d cycles: broadcast ended %0d cycles after acceptance, bound %0d",
+                         delays[i], span, bound));
+        end
+        for (int n = 0; n < int'(num_nodes) + 2; n++) begin
+          count = sync_phases_of(0, n, first);
+          if (n >= int'(num_nodes) && count != int'(fail_limit)) begin
+            fail($sformatf("clear after %0d cycles: %0d sync phases to silent node %0d, FAIL_LIMIT %0d",
+                           delays[i], count, n, fail_limit));
+          end
+          if (n < int'(num_nodes) && count != ((b == 0) ? 1 : 0)) begin
+            fail($sformatf("clear after %0d cycles: %0d sync phases to node %0d in broadcast %0d",
+                           delays[i], count, n, b));
+          end
+        end
+        expect_bcast(members_of(0), 16'h00F4, data);
+      end
+    end
+    clear_delay = -1;
+  endtask
+
+  // A node that answers other hosts holds host 0's queue entry with a write,
+  // so it answers host 0's sync ops PENDING. Host 1's reads of the node keep
+  // its count of timeouts from reaching FAIL_LIMIT, so it is never marked,
+  // and host 0's broadcast ends NOT_SENT after FAIL_LIMIT + 1 sync phases to
+  // it with nothing sent. Once the entry is free the next broadcast is sent.
+  bit reading = 1'b0;
+
+  task automatic run_bcast_pending();
+    host_req_t r;
+    ticket_t   ticket;
+    word_t     data;
+    int        held;
+    int        first;
+    int        span;
+    int        bound;
+
+    held  = 1;
+    bound = (int'(num_nodes) + int'(fail_limit) + 1) * PhaseTime + 32 + 64;
+    bcast_wait_setup();
+    reading = 1'b1;
+    fork
+      while (reading) begin
+        r = '0;
+        r.host = 1;
+        r.op = OpRead;
+        r.node = node_t'(held);
+        r.addr = 16'h8000;
+        submit(r, int'(CplOk));
+        repeat (300) @(posedge clk);
+      end
+    join_none
+
+    u_ring.busy_node  = held;
+    u_ring.busy_delay = 12_000;
+    submit_write(0, node_t'(held), 16'h00F5, 32'hF5F5_0001, int'(CplTimeout));
+    wait_idle();
+    u_ring.busy_node = -1;
+
+    first = phases.size();
+    bcast_first_tx = -1;
+    data = 32'hF6F6_0001;
+    bcast_req(0, 0, 16'h00F6, data, num_nodes, CplNotSent, -1, ticket);
+    while (outstanding[0].exists(int'(ticket)) || queued[0].size() > 0 || req_valid[0]) begin
+      @(posedge clk);
+    end
+    reading = 1'b0;
+    wait_idle();
+
+    span = int'(done_cycle[0][int'(ticket)]) - int'(accept_cycle[0][int'(ticket)]);
+    $display("bcast pending: ended after %0d cycles, %0d sync phases to node %0d, %0d answered PENDING",
+             span, sync_phases_of(0, held, first), held, u_ring.sync_pendings);
+    if (span > bound) begin
+      fail($sformatf("broadcast ended %0d cycles after acceptance, bound %0d", span, bound));
+    end
+    if (sync_phases_of(0, held, first) != int'(fail_limit) + 1) begin
+      fail($sformatf("%0d sync phases to node %0d, FAIL_LIMIT %0d", sync_phases_of(0, held, first),
+                     held, fail_limit));
+    end
+    if (status.failed != '0) begin
+      fail($sformatf("nodes %h marked failed though node %0d answers host 1", status.failed, held));
+    end
+    if (done_has_data[0][int'(ticket)]) begin
+      fail("NOT_SENT broadcast completion carries data");
+    end
+    if (bcast_first_tx >= 0) begin
+      fail($sformatf("broadcast packet sent at cycle %0d, the broadcast ended NOT_SENT",
+                     bcast_first_tx));
+    end
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      if (u_ring.reg_read(n, 16'h00F6) != u_ring.reg_init(n, 16'h00F6)) begin
+        fail($sformatf("node %0d applied a broadcast that ended NOT_SENT", n));
+      end
+    end
+
+    while (u_ring.entry[held][0].valid) begin
+      @(posedge clk);
+    end
+    data = 32'hF6F6_0002;
+    bcast_req(0, 0, 16'h00F6, data, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+    expect_bcast(members_of(0), 16'h00F6, data);
+  endtask
+
+  // NODE_COUNT is read as each next node to sync is chosen. Lowered while
+  // the silent node waits, it ends the wait at the end of that phase. Raised
+  // to take in a node that was away for 127 broadcasts, the node is synced
+  // again first, because the host's pairs of all 64 nodes are unsynchronized
+  // after every 64 broadcasts, so the broadcast whose number the node last
+  // applied is neither matched nor acknowledged again.
+  task automatic run_bcast_count();
+    ticket_t ticket;
+    word_t   data;
+    seq_t    applied_seq;
+    int      silent;
+    int      last;
+    int      first;
+    int      start;
+    int unsigned syncs_before;
+
+    silent = int'(num_nodes);
+    last   = int'(num_nodes) - 1;
+    bcast_wait_setup();
+
+    // lowered during the second sync phase to the silent node
+    cfg.fail_limit = 4;
+    first = phases.size();
+    start = int'(bcast_allocs);
+    data  = 32'hF7F7_0001;
+    bcast_req(0, 0, 16'h00F7, data, num_nodes, CplOk, num_nodes, ticket);
+    while (int'(bcast_allocs) < start + int'(num_nodes) + 2) begin
+      @(posedge clk);
+    end
+    cfg.node_count = CountW'(num_nodes);
+    wait_idle();
+    if (sync_phases_of(0, silent, first) != 2) begin
+      fail($sformatf("%0d sync phases to the silent node after NODE_COUNT left it out",
+                     sync_phases_of(0, silent, first)));
+    end
+    if (status.failed != '0) begin
+      fail($sformatf("nodes %h marked failed after two timeouts with FAIL_LIMIT 4",
+                     status.failed));
+    end
+    expect_bcast(members_of(0), 16'h00F7, data);
+    applied_seq = bcast_last_seq;
+    cfg.fail_limit = 4'(fail_limit);
+
+    // The last node applied that broadcast, and leaves the ring and the count
+    u_ring.num_nodes = num_nodes - 1;
+    cfg.node_count = CountW'(num_nodes - 1);
+    for (int i = 0; i < 127; i++) begin
+      bcast_req(0, 0, 16'h00F7, 32'hF7F8_0000 + 32'(i), num_nodes - 1, CplOk, num_nodes - 1,
+                ticket);
+      wait_idle();
+    end
+
+    // back on the ring and in the count, for the broadcast that takes its
+    // last number again
+    u_ring.num_nodes = num_nodes;
+    cfg.node_count = CountW'(num_nodes);
+    syncs_before = u_ring.syncs[last][0];
+    data = 32'hF7F7_0002;
+    bcast_req(0, 0, 16'h00F7, data, num_nodes, CplOk, num_nodes, ticket);
+    wait_idle();
+    if (bcast_last_seq != applied_seq) begin
+      fail($sformatf("broadcast number %0d, the node last applied %0d", bcast_last_seq,
+                     applied_seq));
+    end
+    expect_sync(0, node_t'(last), syncs_before, "node added to NODE_COUNT");
+    expect_bcast(members_of(0), 16'h00F7, data);
+    if (status.bcast_map != members_of(0)) begin
+      fail($sformatf("acknowledgement map %h, expected %h", status.bcast_map, members_of(0)));
+    end
   endtask
 
   // ===========================================================================
@@ -1901,7 +2263,7 @@ module mpsn_ring_ctrl_tb #(
       "bcast_absent": begin
         fail_limit = 2;
       end
-      "bcast_wait": begin
+      "bcast_wait", "bcast_reserve", "bcast_clear", "bcast_pending", "bcast_count": begin
         if (!$value$plusargs("fail_limit=%d", fail_limit)) fail_limit = 2;
         watch_wire = 1'b1;
       end
@@ -1935,7 +2297,12 @@ module mpsn_ring_ctrl_tb #(
     cfg.alpha = 7;
     cfg.delta = 6;
     cfg.down_time = 24'h10_0000;
-    cfg.node_count = CountW'(num_nodes + (test_name inside {"bcast_absent", "bcast_wait"}));
+    cfg.node_count = CountW'(num_nodes);
+    if (test_name inside {"bcast_absent", "bcast_wait", "bcast_reserve", "bcast_count"}) begin
+      cfg.node_count = CountW'(num_nodes + 1);
+    end else if (test_name == "bcast_clear") begin
+      cfg.node_count = CountW'(num_nodes + 2);
+    end
 
     repeat (5) @(posedge clk);
     ring_rst_n = 1'b1;
@@ -1960,6 +2327,10 @@ module mpsn_ring_ctrl_tb #(
       "m8": run_m8();
       "bcast_short": run_bcast_short();
       "bcast_wait": run_bcast_wait();
+      "bcast_reserve": run_bcast_reserve();
+      "bcast_clear": run_bcast_clear();
+      "bcast_pending": run_bcast_pending();
+      "bcast_count": run_bcast_count();
       default: begin
         run_random();
         wait_idle();
