@@ -1953,7 +1953,8 @@ module mpsn_ring_ctrl_tb #(
   // A reserve of host 1 is accepted at each phase of host 0's broadcast, on
   // the silent node and on a member. The broadcast goes on through its sync
   // stage and completes, host 0's next write follows it, and the reserve
-  // completes once the broadcast's last tag has left quarantine.
+  // completes once the broadcast's last tag has left quarantine. Only
+  // requests still to be admitted and due poll reads are held back.
   task automatic run_bcast_reserve();
     host_req_t r;
     ticket_t   bticket;
@@ -2014,6 +2015,25 @@ module mpsn_ring_ctrl_tb #(
         directed(1, OpRelease, node_t'(node), 0, 0, CplOk);
       end
     end
+
+    // A poll of host 2 holds no tag between its reads, so the reserve is
+    // granted between two of them and the next read ends the poll RESERVED
+    poll_req(2, 1, 16'h00F3, 32'hDEAD_BEEF, '1, 20, 200, CplReserved, wticket);
+    repeat (4 * TickDiv) @(posedge clk);
+    rticket = next_ticket[1];
+    r = '0;
+    r.host = 1;
+    r.op = OpReserve;
+    r.node = 1;
+    submit(r, int'(CplOk));
+    wait_idle_within(30 * TickDiv, "reserve between two poll reads");
+    if (done_cycle[2][int'(wticket)] <= done_cycle[1][int'(rticket)] ||
+        done_cycle[2][int'(wticket)] > done_cycle[1][int'(rticket)] + 21 * TickDiv) begin
+      fail($sformatf("poll ended %0d cycles after the reserve, interval %0d",
+                     int'(done_cycle[2][int'(wticket)]) - int'(done_cycle[1][int'(rticket)]),
+                     20 * TickDiv));
+    end
+    directed(1, OpRelease, 1, 0, 0, CplOk);
   endtask
 
   // Two silent nodes, and firmware clears each failed mark soon after it is
