@@ -12,6 +12,7 @@ module mpsn_engine_events
     input logic                  rst_ni,
     input logic  [CasCountW-1:0] rmw_limit_i,
     input logic  [    MissW-1:0] fail_limit_i,
+    input logic  [    MissW-1:0] misses_i,
     input slot_t [  NumTags-1:0] slot_i,
     input logic  [  NumTags-1:0] abandon_hit_i,
     input logic  [ NumNodes-1:0] map_i,
@@ -310,10 +311,13 @@ module mpsn_engine_events
 
   // A broadcast whose sync op went unanswered syncs the node again, until
   // FAIL_LIMIT such phases in a row have passed
+  logic again_room;
+
+  assign again_room = misses_i < fail_limit_i;
+
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic again_of(slot_t slot, logic taking, logic [MissW-1:0] limit);
-    return slot.op == OpBroadcast && slot.step == StepSync && (slot.sent || taking) &&
-        slot.misses < limit;
+  function automatic logic again_of(slot_t slot, logic taking);
+    return slot.op == OpBroadcast && slot.step == StepSync && (slot.sent || taking);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -328,7 +332,7 @@ module mpsn_engine_events
       taking = take_valid_i && take_tag_i == tag_t'(t);
       dl_retransmit_hit_o[t] = live && !deadline_last_i && slot_i[t].sent && !taking;
       dl_end_hit_o[t] = live && deadline_last_i;
-      dl_again_hit_o[t] = dl_end_hit_o[t] && again_of(slot_i[t], taking, fail_limit_i);
+      dl_again_hit_o[t] = dl_end_hit_o[t] && again_room && again_of(slot_i[t], taking);
     end
   end
 

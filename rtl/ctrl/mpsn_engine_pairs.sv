@@ -15,6 +15,13 @@ module mpsn_engine_pairs
     input logic [NumNodes-1:0] failed_clear_i,
     input logic                result_wait_i,
 
+    // Sync stage of the broadcast in flight
+    input  logic             bcast_admit_i,
+    input  logic             start_bcast_i,
+    input  logic             answer_bcast_i,
+    input  logic             again_valid_i,
+    output logic [MissW-1:0] misses_o,
+
     // Lookup for the next phase start
     input  host_t lookup_host_i,
     input  node_t lookup_node_i,
@@ -235,6 +242,65 @@ module mpsn_engine_pairs
   end
 
   // ===========================================================================
+  // Sync stage of the broadcast in flight
+  // ===========================================================================
+
+  // A ring has one broadcast in flight at a time. Its sync stage goes up from
+  // node 0 and passes the node it waits on once the node answers or is seen
+  // failed. It never goes back below that node, so a failed mark cleared
+  // behind it counts from the host's next broadcast and no node is synced
+  // twice. The misses count unanswered sync phases in a row to one node.
+  logic  [CountW-1:0] from_q;
+  logic  [CountW-1:0] from_d;
+  logic               from_passed;
+  logic               sync_start;
+  logic  [ MissW-1:0] misses_q;
+  logic  [ MissW-1:0] misses_d;
+  node_t              miss_node_q;
+
+  assign sync_start = start_valid_i && start_bcast_i && start_step_i == StepSync;
+  assign from_passed = !from_q[CountW-1] &&
+      ((sync_valid_i && answer_bcast_i && answer_node_i == node_t'(from_q)) ||
+       failed_i[node_t'(from_q)]);
+
+  always_comb begin
+    from_d   = from_q;
+    misses_d = misses_q;
+    if (sync_start) begin
+      from_d = CountW'(start_node_i);
+    end
+    if (from_passed && from_d == from_q) begin
+      from_d = from_q + 1'b1;
+    end
+    if (again_valid_i) begin
+      misses_d = misses_q + 1'b1;
+    end
+    if (sync_start && start_node_i != miss_node_q) begin
+      misses_d = '0;
+    end
+    if (bcast_admit_i) begin
+      from_d   = '0;
+      misses_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      from_q      <= '0;
+      misses_q    <= '0;
+      miss_node_q <= '0;
+    end else begin
+      from_q   <= from_d;
+      misses_q <= misses_d;
+      if (sync_start) begin
+        miss_node_q <= start_node_i;
+      end
+    end
+  end
+
+  assign misses_o = misses_q;
+
+  // ===========================================================================
   // Next node to sync before a broadcast
   // ===========================================================================
 
@@ -252,7 +318,7 @@ module mpsn_engine_pairs
       sync_any[h]  = 1'b0;
       sync_node[h] = '0;
       for (int n = NumNodes - 1; n >= 0; n--) begin
-        if (!synced_q[h][n] && !failed_i[n] && n < int'(node_count_i)) begin
+        if (!synced_q[h][n] && !failed_i[n] && n < int'(node_count_i) && n >= int'(from_q)) begin
           sync_any[h]  = 1'b1;
           sync_node[h] = node_t'(n);
         end
@@ -292,6 +358,8 @@ module mpsn_engine_pairs
       a_sync_not_with_start,
       sync_valid_i && start_valid_i && start_step_i != StepBcast |-> answer_host_i != start_host_i || answer_node_i != start_node_i,
       clk_i, rst_ni)
+  `MPSN_ASSERT(a_sync_start_ahead, sync_start |-> CountW'(start_node_i) >= from_q, clk_i, rst_ni)
+  `MPSN_ASSERT(a_misses_no_wrap, again_valid_i |-> misses_q != '1, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(a_busy_known, busy_q, clk_i, rst_ni)
 
 endmodule

@@ -64,7 +64,6 @@ package mpsn_engine_pkg;
     logic                 returned;
     logic [AttemptW-1:0]  attempts;
     logic [CasCountW-1:0] cas_count;
-    logic [MissW-1:0]     misses;
     poll_t                poll;
     node_t                group;
     logic [CountW-1:0]    acks;

@@ -334,12 +334,14 @@ module mpsn_engine_table
   logic      [  NumTags-1:0] dl_again_hit;
   logic                      dl_end;
   logic                      dl_was_sent;
+  logic      [    MissW-1:0] sync_misses;
 
   mpsn_engine_events u_events (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .rmw_limit_i        (rmw_limit_i),
       .fail_limit_i       (fail_limit_i),
+      .misses_i           (sync_misses),
       .slot_i             (slot_q),
       .abandon_hit_i      (abandon_hit),
       .map_i              (map),
@@ -545,6 +547,12 @@ module mpsn_engine_table
       .failed_i(failed_i),
       .failed_clear_i(failed_clear_i),
       .result_wait_i(result_wait),
+      .bcast_admit_i    (admit_valid_i && admit_ready_o && admit_kind_i == AdmitPhase &&
+                         admit_req_i.op == OpBroadcast),
+      .start_bcast_i(st_slot.op == OpBroadcast),
+      .answer_bcast_i(evt_slot.op == OpBroadcast),
+      .again_valid_i(|dl_again_hit),
+      .misses_o(sync_misses),
       .lookup_host_i(lookup_host),
       .lookup_node_i(lookup_node),
       .lookup_seq_o(lookup_seq),

@@ -164,7 +164,6 @@ module mpsn_engine_update
         slot_d[t].state = SlotQuar;
         slot_d[t].tx_pending = 1'b0;
         slot_d[t].cont = 1'b1;
-        slot_d[t].misses = slot_i[t].misses + 1'b1;
         end_pend_d[t] = 1'b1;
         end_quar_d[t] = 1'b1;
         res_pend_d[t] = 1'b1;
@@ -204,9 +203,6 @@ module mpsn_engine_update
           slot_d[t].attempts = '0;
           slot_d[t].step = start_step_i;
           slot_d[t].node = start_node_i;
-          if (start_node_i != slot_i[t].node) begin
-            slot_d[t].misses = '0;
-          end
           slot_d[t].acks = '0;
           slot_d[t].seq = start_seq_i;
           slot_d[t].phase_addr = start_addr_i;
