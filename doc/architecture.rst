@@ -140,14 +140,23 @@ waiting. The engine raises ``end_valid`` for every tag whose phase ends,
 whatever the cause, in the cycle the tag leaves the waiting state.
 
 A broadcast's sync phase that reaches its last deadline with its sync op
-sent ends the phase but not the request while the slot's count of
-unanswered sync phases to that node is below ``FAIL_LIMIT``. The tag is
-quarantined with its continuation, the timeout result goes to the recovery
-manager, and the broadcast moves to a free tag as the compare-and-write of
-an rmw does. The count restarts when the broadcast's next phase names
-another node. The next node to sync is held stale until every timeout
-result has reached the recovery manager and the failed map it may change
-has been seen, so a node marked failed by the last result is skipped.
+sent ends the phase but not the request while the count of unanswered sync
+phases to that node is below ``FAIL_LIMIT``. The tag is quarantined with its
+continuation, the timeout result goes to the recovery manager, and the
+broadcast moves to a free tag as the compare-and-write of an rmw does. The
+count restarts when the broadcast's next phase names another node. The next
+node to sync is held stale until every timeout result has reached the
+recovery manager and the failed map it may change has been seen, so a node
+marked failed by the last result is skipped.
+
+A ring has one broadcast in flight at a time, so the state of its sync stage
+is kept once per ring, beside the pair state, and not in the tag slots. It
+holds the count above with the node it counts, and the lowest node the
+stage may still sync. The admission of a broadcast sets that node to 0, the
+start of each sync phase to the phase's node, and it moves one node up when
+that node answers or is seen failed. Only nodes from there up are
+candidates, so a node whose failed mark is cleared behind the stage waits
+for the host's next broadcast.
 
 Ring controller ports
 ---------------------

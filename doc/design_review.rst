@@ -426,9 +426,102 @@ way, by a concrete failing case. They are listed below.
        ends ``NOT_SENT``, and the nodes that answered stay synchronized
        ("Host Requests and Completions", Retry budget; "Controller
        Behaviour", Tags and sequence numbers and Quarantine and fail-fast).
+       With ``FAIL_LIMIT`` 0 no node is marked, so a silent counted node
+       ends every broadcast of the host ``NOT_SENT`` after one sync phase,
+       with nothing sent, until ``NODE_COUNT`` leaves it out (see DR-36).
      - ``ring_bcast_wait_1`` and ``ring_bcast_wait_fail0`` (both failed on
        the earlier design), ``ring_bcast_absent_1`` and
        ``ring_bcast_short_1``
+   * - DR-34
+     - The TAP reserves the silent node of DR-28, with ``FAIL_LIMIT`` 4,
+       while host 0's broadcast waits on it. Had the waiting reserve held
+       back the broadcast's next sync phase as a new tag of another host
+       for the node, or its broadcast phase as a new broadcast, the
+       broadcast would never end, the reserve would never complete, and
+       host 0's later requests on the ring would wait behind them. A
+       reserve of any other node would hang the same way.
+     - high
+     - None needed in the RTL. A waiting reserve holds back only requests
+       still in the host ring queues and due poll reads. The later phases
+       of an admitted request go ahead, and the reserve completes once the
+       broadcast has ended and its last tag has left quarantine. The
+       specification now says which requests are held back, and that a
+       poll is ended ``RESERVED`` by a reserve granted between two of its
+       reads ("Ordering and Outcome").
+     - ``ring_bcast_reserve_1`` (a reserve at each of the six phases of
+       the broadcast, on the silent node and on a member, and one between
+       two poll reads, passed on the earlier design as well),
+       ``ring_reserve_vs_bcast`` and ``tb_reserve_vs_admitted``
+   * - DR-35
+     - ``NODE_COUNT`` counts two silent nodes, and firmware clears each new
+       failed mark soon after its interrupt. The broadcast marked the first
+       node after ``FAIL_LIMIT`` phases and went on to the second. The
+       clear made the first node unsynchronized and restarted its count of
+       timeouts, so once the second was marked the broadcast went back to
+       the first, and the two took turns without end while the broadcast
+       held its host's later requests on the ring. A clear within a few
+       cycles of the mark sent the broadcast back to the same node for one
+       more phase, and it ended ``NOT_SENT``.
+     - high
+     - A broadcast sends its sync ops in ascending node order and never
+       goes back below the node it waits on, which it passes when the node
+       answers or is seen failed. A node whose mark is cleared behind it is
+       synchronized before the host's next broadcast. The bound of
+       ``NODE_COUNT`` x (``FAIL_LIMIT`` + 1) sync phases now holds whatever
+       firmware clears. The specification also states that a clear
+       restarts the node's count and that a node is marked when the count
+       reaches ``FAIL_LIMIT`` or more ("Host Requests and Completions",
+       Retry budget; "Controller Behaviour", Tags and sequence numbers and
+       Quarantine and fail-fast).
+     - ``ring_bcast_clear_1`` (failed on the earlier design, ``NOT_SENT``
+       with a clear in the cycle after the mark and no end with a clear 300
+       cycles after it)
+   * - DR-36
+     - A counted node that cannot be marked failed holds every broadcast of
+       the host. (a) DR-28's setup with ``FAIL_LIMIT`` 0 ends each
+       broadcast ``NOT_SENT`` after one sync phase. (b) With ``FAIL_LIMIT``
+       4 a live node whose queue entry for host 0 holds an access raised on
+       a stopped instrument clock answers host 0's sync ops PENDING, and
+       the TAP's reads of the node clear its count of timeouts. Each
+       broadcast of host 0 runs five sync phases and ends ``NOT_SENT``,
+       where the requirement expects a broadcast with one silent node to
+       count its acknowledgements.
+     - medium
+     - None in the RTL. ``NOT_SENT`` is a definite outcome: the write was
+       applied nowhere and can be issued again, and the wait is bounded by
+       ``FAIL_LIMIT`` + 1 phases on the node. Marking the node failed at
+       that bound was weighed and not taken. Fail-fast marks a node for
+       timeouts in a row over all hosts, and in (b) the node answers the
+       TAP, so a mark would end every host's requests to a working node
+       with ``NODE_FAILED`` until firmware clears it, for the sake of one
+       host's broadcast. In (a) ``FAIL_LIMIT`` 0 is specified to mark no
+       node. The requirement's node that never answers is one that misses
+       the broadcast phase, which ends ``PARTIAL`` with the acknowledgements
+       counted. Both cases are now stated ("Controller Behaviour", Tags and
+       sequence numbers), and DR-28 gives the outcome at ``FAIL_LIMIT`` 0.
+     - ``ring_bcast_wait_fail0``, which now checks a second broadcast as
+       well, and ``ring_bcast_pending_1`` (both passed on the earlier
+       design), ``ring_bcast_1`` and ``tb_bcast_silent`` for ``PARTIAL``
+   * - DR-37
+     - ``NODE_COUNT`` is written during a sync stage, lowered while the
+       silent node of DR-28 is retried or raised after the host's
+       broadcasts are synchronized. It was not stated when a broadcast
+       reads the count, and a raised count unsynchronizes nothing, so a
+       node that had missed a whole number cycle would not be synced before
+       the next broadcast.
+     - low
+     - None in the RTL. The count is read each time the next node to sync
+       is chosen, so a lowered count ends the wait at the end of the
+       current phase. A raised count needs no synchronization. A pair is
+       synchronized only by a sync op, which writes the host's current
+       broadcast number into the node's record, and after 64 broadcasts or
+       a ``PARTIAL`` the host's pairs of all 64 nodes, counted or not, are
+       unsynchronized, so a node that the count takes in holds a number at
+       most 64 broadcasts old. The specification now states both
+       ("Controller Behaviour", Tags and sequence numbers).
+     - ``ring_bcast_count_1``, which lowers the count in the second sync
+       phase to the silent node and raises it for a node that applied a
+       broadcast and then missed 127 (passed on the earlier design)
 
 Wavelength-Lock Controller
 ==========================

@@ -476,10 +476,13 @@ new phase, until the node answers or is marked failed. After
 ``FAIL_LIMIT`` + 1 sync phases in a row to one node without a final answer
 the broadcast ends ``NOT_SENT`` with no data, at the last deadline of the
 last of them, so with ``FAIL_LIMIT`` 0 at the first. A broadcast whose sync op was never sent
-also ends ``NOT_SENT``. Its write was then sent to no node. A broadcast
-therefore starts at most ``NODE_COUNT`` x (``FAIL_LIMIT`` + 1) sync phases
-before its broadcast phase, unless firmware clears a failed mark meanwhile,
-which makes that node unsynchronized again.
+also ends ``NOT_SENT``. Its write was then sent to no node. Because a
+broadcast never returns to a node it has passed (see "Controller
+Behaviour", Tags and sequence numbers), it starts at most ``NODE_COUNT`` x
+(``FAIL_LIMIT`` + 1) sync phases before its broadcast phase, whatever failed
+marks firmware clears meanwhile. When firmware writes ``NODE_COUNT`` or
+``FAIL_LIMIT`` during the broadcast, the largest value each held then
+applies, so no broadcast starts more than 64 x 16 sync phases.
 
 A request waits in its host's ring queue before its tag is allocated, and
 that time is not part of its budget.
@@ -761,8 +764,30 @@ not answer its sync op is sent another, so that fail-fast can mark it failed
 unsynchronized again when a broadcast ends with ``PARTIAL``, and after 64
 broadcasts since the last synchronization, so a node that missed every
 broadcast of a whole sequence number cycle still holds no record that a new
-broadcast can match. A broadcast that ends ``NOT_SENT`` leaves the nodes
+broadcast can match. Either event unsynchronizes the host's pairs of all 64
+nodes, counted or not. A broadcast that ends ``NOT_SENT`` leaves the nodes
 synchronized that answered its sync ops.
+
+A broadcast sends its sync ops in ascending node order, from node 0. It
+passes the node it waits on when that node answers or is seen failed, and it
+never goes back to a node below the one it waits on. A node it has passed
+whose failed mark is then cleared is synchronized before the host's next
+broadcast, as if the clear had come after this broadcast ended.
+``NODE_COUNT`` is read each time the next node to sync is chosen, so a write
+during the sync stage applies from the next node on. Raising it leaves every
+pair as it was. A pair becomes synchronized only by a sync op, which writes
+the host's current broadcast number into the node's record, and it is
+unsynchronized again within 64 broadcasts, so a node that the count takes in
+never holds a number that a new broadcast of the host can match.
+
+A counted node that never gives a host a final answer to its sync op, and
+is not marked failed, ends every broadcast of that host that must sync it
+``NOT_SENT`` after ``FAIL_LIMIT`` + 1 sync phases. With ``FAIL_LIMIT`` 0 this
+holds for a silent node, after one sync phase, until ``NODE_COUNT`` leaves it
+out. With a non-zero ``FAIL_LIMIT`` it holds for a node whose count of
+timeouts is cleared by the final answers of other hosts, for example a node
+that answers the host's sync ops PENDING while the host's queue entry there
+holds an access raised on a stopped instrument clock.
 
 Matching
 --------
@@ -786,9 +811,10 @@ consecutive unicast phases that ended with ``TIMEOUT``, which any other final
 answer clears and which ``NOT_SENT`` leaves alone. A sync phase of a broadcast
 that ends without a final answer after its sync op was sent counts as a
 ``TIMEOUT`` of its node here and in the fault log, whether or not the
-broadcast ends with it. At ``FAIL_LIMIT`` the node is
-marked failed and requests to it end with ``NODE_FAILED`` until firmware
-clears the mark.
+broadcast ends with it. The timeout that brings the count to ``FAIL_LIMIT``
+or above marks the node failed, and requests to it end with ``NODE_FAILED``
+until firmware clears the mark. ``FAIL_LIMIT`` 0 marks no node. A clear of
+the mark also restarts the node's count at zero.
 
 Resynchronization
 -----------------
@@ -836,8 +862,15 @@ node-local register against instruments  answered at once, independent of the qu
 
 A reserve completes only when no other host has a tag in flight or in
 quarantine that names the node, and no other host has a broadcast in flight
-or in quarantine on that ring. While a reserve waits, new tags of other hosts
-for that node and new broadcasts of other hosts on that ring are held back.
+or in quarantine on that ring. While a reserve waits, other hosts' requests
+still in their ring queues are held back if they name that node or are
+broadcasts, and so are their due poll reads of that node. The later phases
+of a request already taken from its queue go ahead: the sync ops and the
+broadcast phase of a broadcast, and the compare-and-write of an rmw. The
+reserve therefore completes once those requests have ended within their
+budgets and their tags have left quarantine. A poll holds no tag between its
+reads, so a reserve can complete between two of them, and the poll's next
+read then ends it ``RESERVED``.
 While any node of a ring is reserved, broadcasts of other hosts on that ring
 end with ``RESERVED``. A host's reservations are released when its port is
 reset.
