@@ -859,6 +859,16 @@ module mpsn_ring_ctrl_tb #(
     submit(r, code);
   endfunction
 
+  function automatic void submit_reserve(host_t host, node_t node, output ticket_t ticket);
+    host_req_t r;
+    r = '0;
+    r.host = host;
+    r.op = OpReserve;
+    r.node = node;
+    ticket = next_ticket[host];
+    submit(r, int'(CplOk));
+  endfunction
+
   // A phase that ends TIMEOUT or NOT_SENT leaves its pair to be synced again
   task automatic expect_sync(host_t host, node_t node, int unsigned previous, string text);
     if (u_ring.syncs[node][host] != previous + 1) begin
@@ -1495,7 +1505,6 @@ module mpsn_ring_ctrl_tb #(
 
   // A reserve waits for another host's broadcast and its quarantine
   task automatic run_reserve_bcast();
-    host_req_t   r;
     ticket_t     first;
     ticket_t     held;
     ticket_t     later;
@@ -1512,12 +1521,7 @@ module mpsn_ring_ctrl_tb #(
     while (bcast_first_tx < 0) begin
       @(posedge clk);
     end
-    reserve = next_ticket[1];
-    r = '0;
-    r.host = 1;
-    r.op = OpReserve;
-    r.node = 1;
-    submit(r, int'(CplOk));
+    submit_reserve(1, 1, reserve);
     while (!outstanding[1].exists(int'(reserve))) begin
       @(posedge clk);
     end
@@ -1787,6 +1791,23 @@ module mpsn_ring_ctrl_tb #(
     cfg.quarantine_time = WaitQuarantine;
   endtask
 
+  // A host-0 broadcast that ended NOT_SENT carries no data, left no packet on
+  // the wire and reached no node
+  function automatic void expect_nothing_sent(ticket_t ticket, reg_addr_t addr);
+    if (done_has_data[0][int'(ticket)]) begin
+      fail("NOT_SENT broadcast completion carries data");
+    end
+    if (bcast_first_tx >= 0) begin
+      fail($sformatf("broadcast packet sent at cycle %0d, the broadcast ended NOT_SENT",
+                     bcast_first_tx));
+    end
+    for (int n = 0; n < int'(num_nodes); n++) begin
+      if (u_ring.reg_read(n, addr) != u_ring.reg_init(n, addr)) begin
+        fail($sformatf("node %0d applied a broadcast that ended NOT_SENT", n));
+      end
+    end
+  endfunction
+
   task automatic run_bcast_wait();
     ticket_t ticket;
     int      silent;
@@ -1840,21 +1861,10 @@ module mpsn_ring_ctrl_tb #(
       if (count != 1) begin
         fail($sformatf("%0d sync phases to the silent node with FAIL_LIMIT 0", count));
       end
-      if (done_has_data[0][int'(ticket)]) begin
-        fail("NOT_SENT broadcast completion carries data");
-      end
-      if (bcast_first_tx >= 0) begin
-        fail($sformatf("broadcast packet sent at cycle %0d, the broadcast ended NOT_SENT",
-                       bcast_first_tx));
-      end
       if (status.failed != '0) begin
         fail($sformatf("nodes %h marked failed with FAIL_LIMIT 0", status.failed));
       end
-      for (int n = 0; n < int'(num_nodes); n++) begin
-        if (u_ring.reg_read(n, 16'h00F0) != u_ring.reg_init(n, 16'h00F0)) begin
-          fail($sformatf("node %0d applied a broadcast that ended NOT_SENT", n));
-        end
-      end
+      expect_nothing_sent(ticket, 16'h00F0);
 
       // Every later broadcast of the host ends the same way, after one sync
       // phase to the silent node and none to the members, which stay synced
@@ -1956,7 +1966,6 @@ module mpsn_ring_ctrl_tb #(
   // completes once the broadcast's last tag has left quarantine. Only
   // requests still to be admitted and due poll reads are held back.
   task automatic run_bcast_reserve();
-    host_req_t r;
     ticket_t   bticket;
     ticket_t   rticket;
     ticket_t   wticket;
@@ -1985,12 +1994,7 @@ module mpsn_ring_ctrl_tb #(
         while (int'(bcast_allocs) < first + step) begin
           @(posedge clk);
         end
-        rticket = next_ticket[1];
-        r = '0;
-        r.host = 1;
-        r.op = OpReserve;
-        r.node = node_t'(node);
-        submit(r, int'(CplOk));
+        submit_reserve(1, node_t'(node), rticket);
         wait_idle_within(2 * bound + WaitQuarantine, $sformatf(
                          "reserve of node %0d at phase %0d of the broadcast", node, step));
 
@@ -2020,12 +2024,7 @@ module mpsn_ring_ctrl_tb #(
     // granted between two of them and the next read ends the poll RESERVED
     poll_req(2, 1, 16'h00F3, 32'hDEAD_BEEF, '1, 20, 200, CplReserved, wticket);
     repeat (4 * TickDiv) @(posedge clk);
-    rticket = next_ticket[1];
-    r = '0;
-    r.host = 1;
-    r.op = OpReserve;
-    r.node = 1;
-    submit(r, int'(CplOk));
+    submit_reserve(1, 1, rticket);
     wait_idle_within(30 * TickDiv, "reserve between two poll reads");
     if (done_cycle[2][int'(wticket)] <= done_cycle[1][int'(rticket)] ||
         done_cycle[2][int'(wticket)] > done_cycle[1][int'(rticket)] + 21 * TickDiv) begin
@@ -2151,18 +2150,7 @@ module mpsn_ring_ctrl_tb #(
     if (status.failed != '0) begin
       fail($sformatf("nodes %h marked failed though node %0d answers host 1", status.failed, held));
     end
-    if (done_has_data[0][int'(ticket)]) begin
-      fail("NOT_SENT broadcast completion carries data");
-    end
-    if (bcast_first_tx >= 0) begin
-      fail($sformatf("broadcast packet sent at cycle %0d, the broadcast ended NOT_SENT",
-                     bcast_first_tx));
-    end
-    for (int n = 0; n < int'(num_nodes); n++) begin
-      if (u_ring.reg_read(n, 16'h00F6) != u_ring.reg_init(n, 16'h00F6)) begin
-        fail($sformatf("node %0d applied a broadcast that ended NOT_SENT", n));
-      end
-    end
+    expect_nothing_sent(ticket, 16'h00F6);
 
     while (u_ring.entry[held][0].valid) begin
       @(posedge clk);
