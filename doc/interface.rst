@@ -284,7 +284,10 @@ listed below.
 Cut after byte  Cut packet checks good
 ==============  ===========================================================
 0 or 1          never
-2, 3 or 4       for at most one value in 2^23 of the header bytes sent
+2               for at most one value in 2^20 of the header bytes sent
+                within a class
+3 or 4          for at most one value in 2^23 of the header bytes sent
+                within a class
 5 to 12         for at most one CRC-16 seed in 65,536, given the plain
                 bytes sent and the tail, so for one register address in
                 65,536 when the other fields are fixed
@@ -297,6 +300,11 @@ CRC-16, and a format with no more check bits cannot remove them. No class of
 packets checks good as a whole at any cut, because the key register keeps
 the CRC-16 from returning to zero over zero plain bytes. The script
 ``dv/tests/pkt_check.py`` counts these shares exactly for every cut and tail.
+
+A reset of a node's ring side alone cuts the packet that the node is sending
+in the same way, but the zero bytes are then followed by the traffic that
+reaches the node after its release. Such a tail passes the checks only as a
+random corruption of the packet does, and ``pkt_check.py`` does not count it.
 
 Delineation
 ===========

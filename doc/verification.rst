@@ -921,10 +921,12 @@ verification documents, section Known Issues.
      - A packet cut by a core reset after byte 2 to 12 can still check good
        at its node and be applied with the bytes of its tail as data. After
        byte 5 to 12 this holds for one CRC-16 seed in 65,536, which is one
-       register address in 65,536 for given other fields, and after byte 2
-       to 4 for one value in 2^23 of the header bytes sent (Marengo-PSN
-       Interface Specification, section Cut Packets). These are the rates at
-       which any corrupted packet passes the checks, and the format cannot
-       remove them. No class of packets passes as a whole, as
-       ``pkt_check.py`` counts for every cut and ``node_reset_cut`` shows for
-       a write to the node.
+       register address in 65,536 for given other fields, after byte 2 for
+       one value in 2^20 of the header bytes of a class, and after byte 3 or
+       4 for one in 2^23 (Marengo-PSN Interface Specification, section Cut
+       Packets). These are the rates at which any corrupted packet passes the
+       checks, and the format cannot remove them. No class of packets passes
+       as a whole, as ``pkt_check.py`` counts for every cut and
+       ``node_reset_cut`` shows for a write to the node. A packet cut by a
+       reset of a node's ring side, whose zero bytes are followed by live
+       traffic, is not counted by ``pkt_check.py``.
