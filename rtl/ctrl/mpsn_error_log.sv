@@ -253,35 +253,38 @@ module mpsn_error_log
   // Overflow counter and interrupt causes
   // ===========================================================================
 
-  // A read restarts the count with the records lost in its own cycle
+  // The loss of each cycle is registered before the counter adds it, to keep
+  // the staging decision and the sum over the rings out of the counter's add
+  // and saturation. A read restarts the count with the registered loss, and
+  // the loss of the read's own cycle is added in the cycle after it.
   logic [OverflowW-1:0] overflow_q;
   logic [  OverflowW:0] overflow_sum;
+  logic [    LostW-1:0] lost_q;
   logic                 written_q;
-  logic                 lost_q;
 
-  assign overflow_sum = {1'b0, overflow_q} + (OverflowW + 1)'(lost);
+  assign overflow_sum = {1'b0, overflow_q} + (OverflowW + 1)'(lost_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_q <= '0;
+      lost_q     <= '0;
       written_q  <= 1'b0;
-      lost_q     <= 1'b0;
     end else begin
       if (overflow_read_i) begin
-        overflow_q <= OverflowW'(lost);
+        overflow_q <= OverflowW'(lost_q);
       end else if (overflow_sum[OverflowW]) begin
         overflow_q <= OverflowMax;
       end else begin
         overflow_q <= overflow_sum[OverflowW-1:0];
       end
+      lost_q    <= lost;
       written_q <= written != '0;
-      lost_q    <= lost != '0;
     end
   end
 
   assign overflow_o = overflow_q;
   assign written_o  = written_q;
-  assign lost_o     = lost_q;
+  assign lost_o     = lost_q != '0;
 
   // ===========================================================================
   // Assertions
@@ -311,6 +314,8 @@ module mpsn_error_log
       a_overflow_counts,
       !overflow_read_i && (overflow_sum <= (OverflowW + 1)'(OverflowMax)) |=> overflow_q == $past
       (overflow_sum[OverflowW-1:0]), clk_i, rst_ni)
+  `MPSN_ASSERT(a_read_restarts_count, overflow_read_i |=> overflow_q == OverflowW'($past(lost_q)),
+               clk_i, rst_ni)
   `MPSN_ASSERT(a_loss_raises_cause, lost != '0 |=> lost_o, clk_i, rst_ni)
   `MPSN_ASSERT_KNOWN(a_pop_known, pop_i, clk_i, rst_ni)
 
