@@ -106,6 +106,8 @@ module mpsn_errlog_tb;
   // and is written when the FIFO as it stood before the edge still has room
   // after the records of lower rings. The records offered at the edge then
   // enter their staging queue by cause, ties by source, while it has room.
+  // The records lost at an edge are added to FAULT_OVERFLOW at the next
+  // edge, and a read restarts the count with them.
   typedef struct packed {
     logic [1:0] ring;
     logic [5:0] node;
@@ -116,7 +118,13 @@ module mpsn_errlog_tb;
   model_rec_t model_q           [       $];
   model_rec_t stage_q           [NumRings] [$];
   int         model_overflow;
+  int         model_lost;
   int         errors;
+
+  // Cycles of lost records and of FAULT_OVERFLOW reads, with the value read
+  int         loss_cycle        [       $];
+  int         read_cycle        [       $];
+  int         read_value        [       $];
 
   // Interrupt bits are checked with two cycles of slack on their latency
   int         event_last        [       2];
@@ -159,6 +167,7 @@ module mpsn_errlog_tb;
       stage_q[r].delete();
     end
     model_overflow = 0;
+    model_lost     = 0;
     for (int b = 0; b < 2; b++) begin
       event_last[b]  = -100;
       event_first[b] = -1;
@@ -252,6 +261,8 @@ module mpsn_errlog_tb;
             end
           end
           AdrFaultOverflow: begin
+            read_cycle.push_back(cycle);
+            read_value.push_back(int'(csr_rdata));
             if (csr_rdata !== word_t'(model_overflow)) begin
               fail($sformatf("FAULT_OVERFLOW %08h, expected %08h", csr_rdata, model_overflow));
             end
@@ -326,14 +337,16 @@ module mpsn_errlog_tb;
       end
 
       if (csr_read && csr_addr == AdrFaultOverflow) begin
-        model_overflow = lost_now;
+        model_overflow = model_lost;
       end else begin
-        model_overflow = model_overflow + lost_now;
+        model_overflow = model_overflow + model_lost;
       end
       if (model_overflow >= CountMax) begin
         model_overflow = CountMax;
         stat_saturated++;
       end
+      model_lost = lost_now;
+      repeat (lost_now) loss_cycle.push_back(cycle);
 
       if (csr_write && csr_addr == AdrIrqStatus) begin
         for (int b = 0; b < 2; b++) begin
@@ -664,7 +677,7 @@ module mpsn_errlog_tb;
     read_reg(AdrIrqStatus);
   endtask
 
-  // The counter saturates and a read restarts it with the loss of its cycle
+  // The counter saturates, and a read amid losses restarts it
   task automatic test_saturation();
     ring_fault_t [NumRings-1:0] records;
     for (int r = 0; r < NumRings; r++) begin
@@ -677,6 +690,65 @@ module mpsn_errlog_tb;
     read_reg(AdrFaultOverflow);
     step(records, 1'b1, 1'b0, AdrFaultOverflow, '0);
     read_reg(AdrFaultOverflow);
+    drain();
+    read_reg(AdrFaultOverflow);
+  endtask
+
+  // A record lost in the cycle before a read of FAULT_OVERFLOW, in it or after
+  // it is counted once, in the value read or in the next read
+  task automatic test_read_edge();
+    ring_fault_t [NumRings-1:0] records;
+    ring_fault_t [NumRings-1:0] one;
+    int                         total;
+
+    // A full FIFO refuses every later record as it moves
+    drain();
+    for (int k = 0; k < Capacity / NumRings; k++) begin
+      for (int r = 0; r < NumRings; r++) begin
+        records[r] = add_record('0, SourceDeadline, FaultTimeout);
+      end
+      step(records, 1'b0, 1'b0, '0, '0);
+    end
+    quiet(4);
+    read_reg(AdrFaultOverflow);
+    quiet(2);
+
+    one    = '0;
+    one[1] = add_record('0, SourceSync, FaultSyncLost);
+    for (int offset = -1; offset <= 1; offset++) begin
+      loss_cycle.delete();
+      read_cycle.delete();
+      read_value.delete();
+
+      // The record is offered in step offset + 1 and lost in the next
+      for (int i = 0; i < 3; i++) begin
+        step((i == offset + 1) ? one : '0, i == 2, 1'b0, (i == 2) ? AdrFaultOverflow : '0, '0);
+      end
+      quiet(4);
+      read_reg(AdrFaultOverflow);
+      quiet(1);
+
+      if (loss_cycle.size() != 1 || read_cycle.size() != 2 ||
+          loss_cycle[0] - read_cycle[0] != offset) begin
+        fail($sformatf(
+             "%0d records lost and %0d FAULT_OVERFLOW reads, expected one loss %0d cycles from a read",
+             loss_cycle.size(),
+             read_cycle.size(),
+             offset
+             ));
+      end else begin
+        total = read_value[0] + read_value[1];
+        if (total != 1) begin
+          fail($sformatf(
+               "record lost %0d cycles from a FAULT_OVERFLOW read counted %0d times (%0d, then %0d)",
+               offset,
+               total,
+               read_value[0],
+               read_value[1]
+               ));
+        end
+      end
+    end
     drain();
     read_reg(AdrFaultOverflow);
   endtask
@@ -792,6 +864,8 @@ module mpsn_errlog_tb;
     $display("INFO    full FIFO and interrupt causes checked");
     test_saturation();
     $display("INFO    overflow saturation checked");
+    test_read_edge();
+    $display("INFO    records lost beside an overflow read checked");
     test_random(RandomCycles);
     $display("INFO    random traffic checked");
 
