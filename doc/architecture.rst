@@ -227,7 +227,10 @@ source, through a register to its own staging queue of eight records in the
 fault log. A record takes the place given by its cause number, so records of
 one cycle enter together in cause order. Every cycle the oldest record of
 each queue moves to the 32-entry FIFO, up to four a cycle in ring order, so
-a burst on all four rings fills the FIFO in eight cycles.
+a burst on all four rings fills the FIFO in eight cycles. The number of
+records lost in a cycle is registered before the overflow count adds it, so
+a loss shows in ``FAULT_OVERFLOW`` two cycles later, and a read restarts the
+count with the registered number.
 
 The sequencer reads its list RAM one entry ahead into a three-slot prefetch,
 so it can issue one entry per cycle. A completion entry is reserved at

@@ -974,8 +974,11 @@ the order of their cause numbers. Every cycle the oldest record of each
 staging queue moves to the FIFO, the rings in order 0 to 3, and its place
 in the staging queue is free for records of the same cycle. A record is lost
 and counted in ``FAULT_OVERFLOW`` only when its staging queue has no room
-for it or when it finds the FIFO full as it moves. ``IRQ_STATUS[8]`` is set
-when a record is written to the FIFO and ``IRQ_STATUS[9]`` when one is
+for it or when it finds the FIFO full as it moves. A lost record shows in
+``FAULT_OVERFLOW`` from the second cycle after the one it is lost in, so a
+read returns the records lost up to two cycles before it and the count
+restarts with those lost in the cycle before the read. ``IRQ_STATUS[8]`` is
+set when a record is written to the FIFO and ``IRQ_STATUS[9]`` when one is
 lost. The record causes are listed below.
 
 =====  ====================  =======================================  =============
