@@ -70,9 +70,13 @@ module mpsn_recovery
   // Tag timers
   // ===========================================================================
 
+  // Each tag holds the start and the length of its running period, and the
+  // scan adds the two. An allocation or a quarantine stores the clock and the
+  // configured time unchanged, so no adder sits between the configuration
+  // registers and the timers.
   tag_state_e [NumTags-1:0]             state_q;
   logic       [NumTags-1:0]             last_raised_q;
-  logic       [NumTags-1:0][ClockW-1:0] when_q;
+  logic       [NumTags-1:0][ClockW-1:0] start_q;
   logic       [NumTags-1:0][ TimeW-1:0] period_q;
   logic       [NumTags-1:0][ LeftW-1:0] left_q;
   tag_t                                 scan_q;
@@ -93,7 +97,7 @@ module mpsn_recovery
   logic              pick_waiting_q;
   logic              pick_quarantine_q;
   logic              pick_last_q;
-  logic [ClockW-1:0] pick_when_q;
+  logic [ClockW-1:0] pick_start_q;
   logic [ TimeW-1:0] pick_period_q;
   logic              pick_due_q;
   logic [ClockW-1:0] scan_gap;
@@ -101,7 +105,7 @@ module mpsn_recovery
 
   // The due check is made in the read stage against the clock of the
   // compare stage, which keeps the subtraction off the timer enables
-  assign scan_gap = ahead_q - when_q[scan_q];
+  assign scan_gap = ahead_q - start_q[scan_q] - ClockW'(period_q[scan_q]);
   assign scan_touched = (alloc_valid_i && (alloc_tag_i == scan_q))
                      || (end_valid_i && (end_tag_i == scan_q));
 
@@ -112,7 +116,7 @@ module mpsn_recovery
       pick_waiting_q    <= 1'b0;
       pick_quarantine_q <= 1'b0;
       pick_last_q       <= 1'b0;
-      pick_when_q       <= '0;
+      pick_start_q      <= '0;
       pick_period_q     <= '0;
       pick_due_q        <= 1'b0;
     end else begin
@@ -121,7 +125,7 @@ module mpsn_recovery
       pick_waiting_q    <= (state_q[scan_q] == TagWaiting) && !last_raised_q[scan_q];
       pick_quarantine_q <= (state_q[scan_q] == TagQuarantine);
       pick_last_q       <= (left_q[scan_q] == '0);
-      pick_when_q       <= when_q[scan_q];
+      pick_start_q      <= start_q[scan_q];
       pick_period_q     <= period_q[scan_q];
       pick_due_q        <= !scan_gap[ClockW-1];
     end
@@ -131,20 +135,18 @@ module mpsn_recovery
   logic              pick_touched;
   logic              fire_deadline;
   logic              fire_release;
-  logic [ClockW-1:0] alloc_when;
-  logic [ClockW-1:0] end_when;
-  logic [ClockW-1:0] next_when;
+  logic [ClockW-1:0] next_start;
 
   // A time is due once the clock has reached it
-  assign pick_gap = now_q - pick_when_q;
+  assign pick_gap = now_q - pick_start_q - ClockW'(pick_period_q);
   assign pick_touched = (alloc_valid_i && (alloc_tag_i == pick_q))
                      || (end_valid_i && (end_tag_i == pick_q));
 
   assign fire_deadline = pick_valid_q && pick_waiting_q && pick_due_q && !pick_touched;
   assign fire_release = pick_valid_q && pick_quarantine_q && pick_due_q && !pick_touched;
 
-  // The sums are split in halves with the upper half added for both carries,
-  // so the adders stay short on the path into the tag timers
+  // The sum is split in halves with the upper half added for both carries,
+  // so the adder stays short on the path into the tag timers
   function automatic logic [ClockW-1:0] split_add(logic [ClockW-1:0] base, logic [TimeW-1:0] span);
     logic [HalfW:0] low;
     logic [UpperW-1:0] high;
@@ -155,15 +157,14 @@ module mpsn_recovery
     return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
   endfunction
 
-  assign alloc_when = split_add(now_q, attempt_time_i);
-  assign end_when   = split_add(now_q, quarantine_time_i);
-  assign next_when  = split_add(pick_when_q, pick_period_q);
+  // A retry starts where the attempt before it fell due
+  assign next_start = split_add(pick_start_q, pick_period_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= {NumTags{TagFree}};
       last_raised_q <= '0;
-      when_q        <= '0;
+      start_q       <= '0;
       period_q      <= '0;
       left_q        <= '0;
     end else begin
@@ -171,13 +172,14 @@ module mpsn_recovery
         if (alloc_valid_i && (alloc_tag_i == tag_t'(t))) begin
           state_q[t]       <= TagWaiting;
           last_raised_q[t] <= 1'b0;
-          when_q[t]        <= alloc_when;
+          start_q[t]       <= now_q;
           period_q[t]      <= attempt_time_i;
           left_q[t]        <= retry_limit_i;
         end else if (end_valid_i && (end_tag_i == tag_t'(t))) begin
           if (end_quarantine_i) begin
-            state_q[t] <= TagQuarantine;
-            when_q[t]  <= end_when;
+            state_q[t]  <= TagQuarantine;
+            start_q[t]  <= now_q;
+            period_q[t] <= quarantine_time_i;
           end else begin
             state_q[t] <= TagFree;
           end
@@ -185,8 +187,8 @@ module mpsn_recovery
           if (pick_last_q) begin
             last_raised_q[t] <= 1'b1;
           end else begin
-            left_q[t] <= left_q[t] - LeftW'(1);
-            when_q[t] <= next_when;
+            left_q[t]  <= left_q[t] - LeftW'(1);
+            start_q[t] <= next_start;
           end
         end else if (fire_release && (pick_q == tag_t'(t))) begin
           state_q[t] <= TagFree;
@@ -371,7 +373,7 @@ module mpsn_recovery
   `MPSN_ASSERT(a_one_event_per_cycle, !(deadline_valid_o && release_valid_o), clk_i, rst_ni)
   `MPSN_ASSERT(a_flush_starts_busy, flush_o |=> flush_busy_i, clk_i, rst_ni)
   `MPSN_ASSERT(a_up_not_down, ring_up_o |-> !ring_down_o, clk_i, rst_ni)
-  `MPSN_ASSERT(a_alloc_sum, alloc_when == now_q + ClockW'(attempt_time_i), clk_i, rst_ni)
+  `MPSN_ASSERT(a_next_sum, next_start == pick_start_q + ClockW'(pick_period_q), clk_i, rst_ni)
   `MPSN_ASSERT(a_ahead_of_clock, ahead_q == now_q + ClockW'(1), clk_i, rst_ni)
   `MPSN_ASSERT(a_due_of_clock, pick_valid_q |-> pick_due_q == !pick_gap[ClockW-1], clk_i, rst_ni)
 
