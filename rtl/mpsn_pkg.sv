@@ -136,6 +136,12 @@ package mpsn_pkg;
     seq_t        seq;
   } sync_record_t;
 
+  // Payload key byte and the key register after its eight steps
+  typedef struct packed {
+    byte_t       key;
+    logic [15:0] state;
+  } key_step_t;
+
   // ===========================================================================
   // Host requests and completions
   // ===========================================================================
@@ -349,6 +355,18 @@ package mpsn_pkg;
       state  = (state[15] ^ state[KeyTap]) ? ((state << 1) ^ Crc16Poly) : (state << 1);
     end
     return key;
+  endfunction
+
+  // One payload byte of the key, from the key register as it stands
+  function automatic key_step_t scramble_step(logic [15:0] state);
+    key_step_t step;
+    step.state = state;
+    for (int i = 7; i >= 0; i--) begin
+      step.key[i] = step.state[KeyTap];
+      step.state  = (step.state[15] ^ step.state[KeyTap]) ? ((step.state << 1) ^ Crc16Poly)
+                                                          : (step.state << 1);
+    end
+    return step;
   endfunction
 
   function automatic logic [15:0] crc16_payload(logic [15:0] seed,

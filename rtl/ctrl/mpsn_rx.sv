@@ -82,14 +82,19 @@ module mpsn_rx
     end
   end
 
-  logic  [    HdrW-1:0] hdr_bytes_q;
-  logic  [        15:0] crc_q;
-  logic  [PayloadW-1:0] key_q;
-  logic  [PayloadW-1:0] plain_q;
-  byte_t                crc_high_q;
-  logic                 hec_good_q;
-  logic                 payload_byte;
+  logic      [    HdrW-1:0] hdr_bytes_q;
+  logic      [        15:0] crc_q;
+  logic      [        15:0] key_q;
+  key_step_t                key_step;
+  logic      [PayloadW-1:0] plain_q;
+  byte_t                    crc_high_q;
+  logic                     hec_good_q;
+  logic                     payload_byte;
 
+  // The key register takes the header's CRC-16 at the HEC and steps eight
+  // times a payload byte, since the 64 steps of the whole key are too deep
+  // for one cycle
+  assign key_step     = scramble_step(key_q);
   assign payload_byte = (byte_index > HecIndex) && (byte_index < CrcHighIndex);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,11 +113,11 @@ module mpsn_rx
         hdr_bytes_q <= {hdr_bytes_q[HdrW-9:0], rx_data_i};
         crc_q       <= crc16_byte(crc_q, rx_data_i);
       end else if (byte_index == HecIndex) begin
-        key_q <= scramble_key(crc_q);
+        key_q <= crc_q;
       end else if (payload_byte) begin
         crc_q   <= crc16_byte(crc_q, rx_data_i);
-        plain_q <= {plain_q[PayloadW-9:0], rx_data_i ^ key_q[PayloadW-1-:8]};
-        key_q   <= {key_q[PayloadW-9:0], 8'h00};
+        plain_q <= {plain_q[PayloadW-9:0], rx_data_i ^ key_step.key};
+        key_q   <= key_step.state;
       end else if (byte_index == CrcHighIndex) begin
         crc_high_q <= rx_data_i;
       end
