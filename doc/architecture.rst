@@ -87,7 +87,8 @@ Receiver and engine
 -------------------
 
 The receiver delineates the stream with ``mpsn_delin``, checks the HEC and
-the CRC-16, descrambles the payload and compares each FINAL response with
+the CRC-16, descrambles the payload with a key register that is loaded at
+the HEC and makes eight steps for each payload byte, and compares each FINAL response with
 the entry of its tag in ``tag_view`` (type ``tag_view_t``), which the engine
 exports as registers. It passes to the engine only packets that pass both
 checks and match: a FINAL response of a waiting tag (``RxFinal``), a
@@ -192,10 +193,11 @@ uses reserved, owner and failed lookups taken a cycle ahead, and waits one
 cycle when a reserve grant, a host reset, a failed-mark clear or a timeout
 result may have changed them. The recovery manager scans the 16 tags in a read
 stage and a compare stage, so a deadline or a quarantine release acts 1 to
-16 cycles after its time. ``ATTEMPT_TIME`` and ``RETRY_LIMIT`` are taken per
-tag when it is allocated. The first slot of the transmitter starts two
-cycles after reset, and the flush after reset is requested in the second
-cycle after it.
+16 cycles after its time. Each tag holds the start and the length of its
+running attempt or quarantine, and the read stage adds the two for its due
+check. ``ATTEMPT_TIME`` and ``RETRY_LIMIT`` are taken per tag when it is
+allocated. The first slot of the transmitter starts two cycles after reset,
+and the flush after reset is requested in the second cycle after it.
 
 Host Ports
 ==========

@@ -232,7 +232,8 @@ byte 6 first, are added (XOR) to the payload. Over a zero plain payload the
 key register therefore holds the CRC-16 state of the bytes sent. Its states
 form one cycle of the 65,535 nonzero values, so that state is never zero for
 a nonzero seed. The functions ``hec_of``, ``crc16_hdr``, ``scramble_key``
-and ``crc16_payload`` of ``mpsn_pkg`` compute these values.
+(the whole key), ``scramble_step`` (one key byte) and ``crc16_payload`` of
+``mpsn_pkg`` compute these values.
 
 A node that converts a request sends fresh check bytes, the CRC-16 of bytes
 0 to 13 as it sends them. When the conversion was not verified it adds the
