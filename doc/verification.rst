@@ -713,7 +713,10 @@ CRC-16 register, watches the instrument clock in the node bridge with a
 raise hold, keeps a broadcast waiting for a silent node until it is marked
 failed, holds a failing delineator lock with the lock moves at the node and
 the receiver, and counts a wavelength lock entered and lost in one operation
-as a loss of lock.
+as a loss of lock. To meet the clock in synthesis, the fault log registers
+its count of lost records before the overflow count adds it, each tag timer
+of the recovery manager holds the start and the length of its period, and
+the receiver steps its key register one payload byte at a time.
 
 On the final RTL the throughput (``make test-long TESTS=tb_throughput``),
 the error, paired-error, poll-timeout and resynchronization tests (``make
@@ -725,8 +728,7 @@ Controller Verification, section Targets. The synthesis, layout,
 equivalence and netlist figures of the network and the wavelength-lock
 controller in the table below were also measured on the final RTL, and each
 layout was signed off with each corner's Liberty files read alone
-(Marengo-PSN Layout Sign-off, section Corners). The full-size controller
-misses the clock in synthesis by 9.9 ps (Known Issues).
+(Marengo-PSN Layout Sign-off, section Corners).
 
 The following figures were not measured on the final RTL:
 
@@ -736,10 +738,10 @@ The following figures were not measured on the final RTL:
   nothing else running
 * the protocol models (``make model``), in which every check passed with
   every finding reproduced
-* the layouts of the controller's seven host-side units
+* the layouts of the controller's host-side units other than the fault log
 
-The changes of the final RTL reach neither the host-side units nor the
-safety monitor and the converter sequencer, whose figures were measured on
+The changes of the final RTL reach neither these units nor the safety
+monitor and the converter sequencer, whose figures were measured on
 the release's RTL.
 
 .. list-table::
@@ -783,8 +785,7 @@ the release's RTL.
      - 15 of 15 killed
      - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
-     - ``mpsn_ctrl`` -9.9 ps, missed, two equal runs, ``mpsn_node``
-       +185.4 ps
+     - ``mpsn_ctrl`` +145.8 ps, two equal runs, ``mpsn_node`` +185.4 ps
      - +18.1 ps
      - +102.9 ps, two equal runs
      - +26.6 ps, five equal runs
@@ -792,7 +793,7 @@ the release's RTL.
      - every unit routed with no DRC and no negative slack and proved
        equal, the worst at setup +43.9/+245.1 ps (``mpsn_csr``) and hold
        +0.0/+0.0 ps (``mpsn_host_router``, ports wired through), the node
-       at setup +539.2/+973.3 ps and the ring controller at +239.3/+822.4
+       at setup +539.2/+973.3 ps and the ring controller at +357.6/+893.1
        ps
      - setup +127.2/+292.5 ps, hold +61.0/+16.3 ps, proved equal
      - setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, trip path 198.5 ps,
@@ -833,13 +834,6 @@ verification documents, section Known Issues.
    * - Layout of the whole controller
      - The controller is laid out unit by unit. Its top-level glue and the
        links between units are timed only by the unit budgets of the SDC.
-   * - Synthesis of the full-size controller
-     - ``make synth-mpsn_ctrl`` misses the 2222 ps clock by 9.9 ps, in two
-       equal runs, on a path of 35 levels from a ring controller's fault
-       record through the fault log's staging ranks and count of lost
-       records into its overflow count. The fault log's unit layout meets
-       its budgets at both corners, but the full-size netlist does not meet
-       the target (Marengo-PSN Layout Sign-off, section Synthesis).
    * - Latency check
      - TAP and sequencer completions are timed in directed tests without
        injected byte errors, because the random error tests drive APB

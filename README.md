@@ -248,7 +248,8 @@ netlist-test figures and the figures of the wavelength-lock controller's
 target tests were measured on the final RTL of this release. The following
 were not: the test counts, coverage, cover points, formal proofs, mutants
 and protocol models of the four blocks, and the layouts of the controller's
-host-side units, which the changes of the final RTL do not reach.
+host-side units other than the fault log, which the changes of the final
+RTL do not reach.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -265,10 +266,10 @@ host-side units, which the changes of the final RTL do not reach.
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
-| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | missed, -9.9 ps worst setup slack in two equal runs, on a path into the fault log's overflow count | `make synth-mpsn_ctrl`, `make gl-ctrl` |
+| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +145.8 ps worst setup slack, two equal runs | `make synth-mpsn_ctrl`, `make gl-ctrl` |
 | Synthesis of `mpsn_node`, slow corner | 2222 ps | +185.4 ps worst setup slack | `make synth-mpsn_node` |
 | Layout of the node, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +539.2/+973.3 ps, hold +23.0/+19.0 ps, crossings +1882.7/+2071.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_node` |
-| Layout of one ring controller, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +239.3/+822.4 ps, hold +55.9/+25.1 ps, routed netlist proved equal | `make pnr-unit-mpsn_ring_ctrl` |
+| Layout of one ring controller, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +357.6/+893.1 ps, hold +47.1/+16.5 ps, routed netlist proved equal | `make pnr-unit-mpsn_ring_ctrl` |
 | Synthesized and routed node from unknown state, node test | outputs known from reset, test passes | passed on both netlists | `make pnr-gl-mpsn_node`, `make pnr-gl-routed-mpsn_node` |
 | Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,135 cycles checked | `make gl-ctrl` |
 
@@ -357,7 +358,7 @@ Layout, equivalence and gate-level results of the node and of the
 controller's units are in `syn/README.rst` (`make pnr`). Every unit routes
 with no DRC violation and no negative slack at either corner, and every
 routed netlist is proved equal to its RTL. The controller is laid out unit
-by unit, not whole, and its full-size netlist misses the clock in synthesis.
+by unit, not whole.
 
 ## Known issues
 
@@ -378,10 +379,6 @@ are these:
   LOCKED by the unlock rule and is pulled back by the servo without a new
   sweep, so it is not re-acquired. The specification's Jump target states
   this, and larger jumps re-acquire within `LOSS_COUNT` + 1 updates.
-- The full-size controller misses the 2222 ps clock in synthesis by 9.9 ps,
-  on a path from a ring controller's fault record through the fault log's
-  staging ranks into its overflow count. The fault log's own layout meets
-  its budgets, but the controller is not laid out whole.
 - The wavelength-lock controller meets the clock in synthesis by +18.1 ps.
   Its layout keeps +127.2 ps at WC, on a path straight through the block
   from `dac_ready_i` to `prdata_o`.
