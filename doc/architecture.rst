@@ -87,7 +87,8 @@ Receiver and engine
 -------------------
 
 The receiver delineates the stream with ``mpsn_delin``, checks the HEC and
-the CRC-16, descrambles the payload and compares each FINAL response with
+the CRC-16, descrambles the payload with a key register that is loaded at
+the HEC and makes eight steps for each payload byte, and compares each FINAL response with
 the entry of its tag in ``tag_view`` (type ``tag_view_t``), which the engine
 exports as registers. It passes to the engine only packets that pass both
 checks and match: a FINAL response of a waiting tag (``RxFinal``), a
@@ -192,10 +193,11 @@ uses reserved, owner and failed lookups taken a cycle ahead, and waits one
 cycle when a reserve grant, a host reset, a failed-mark clear or a timeout
 result may have changed them. The recovery manager scans the 16 tags in a read
 stage and a compare stage, so a deadline or a quarantine release acts 1 to
-16 cycles after its time. ``ATTEMPT_TIME`` and ``RETRY_LIMIT`` are taken per
-tag when it is allocated. The first slot of the transmitter starts two
-cycles after reset, and the flush after reset is requested in the second
-cycle after it.
+16 cycles after its time. Each tag holds the start and the length of its
+running attempt or quarantine, and the read stage adds the two for its due
+check. ``ATTEMPT_TIME`` and ``RETRY_LIMIT`` are taken per tag when it is
+allocated. The first slot of the transmitter starts two cycles after reset,
+and the flush after reset is requested in the second cycle after it.
 
 Host Ports
 ==========
@@ -227,7 +229,10 @@ source, through a register to its own staging queue of eight records in the
 fault log. A record takes the place given by its cause number, so records of
 one cycle enter together in cause order. Every cycle the oldest record of
 each queue moves to the 32-entry FIFO, up to four a cycle in ring order, so
-a burst on all four rings fills the FIFO in eight cycles.
+a burst on all four rings fills the FIFO in eight cycles. The number of
+records lost in a cycle is registered before the overflow count adds it, so
+a loss shows in ``FAULT_OVERFLOW`` two cycles later, and a read restarts the
+count with the registered number.
 
 The sequencer reads its list RAM one entry ahead into a three-slot prefetch,
 so it can issue one entry per cycle. A completion entry is reserved at

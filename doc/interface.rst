@@ -232,7 +232,8 @@ byte 6 first, are added (XOR) to the payload. Over a zero plain payload the
 key register therefore holds the CRC-16 state of the bytes sent. Its states
 form one cycle of the 65,535 nonzero values, so that state is never zero for
 a nonzero seed. The functions ``hec_of``, ``crc16_hdr``, ``scramble_key``
-and ``crc16_payload`` of ``mpsn_pkg`` compute these values.
+(the whole key), ``scramble_step`` (one key byte) and ``crc16_payload`` of
+``mpsn_pkg`` compute these values.
 
 A node that converts a request sends fresh check bytes, the CRC-16 of bytes
 0 to 13 as it sends them. When the conversion was not verified it adds the
@@ -982,8 +983,11 @@ the order of their cause numbers. Every cycle the oldest record of each
 staging queue moves to the FIFO, the rings in order 0 to 3, and its place
 in the staging queue is free for records of the same cycle. A record is lost
 and counted in ``FAULT_OVERFLOW`` only when its staging queue has no room
-for it or when it finds the FIFO full as it moves. ``IRQ_STATUS[8]`` is set
-when a record is written to the FIFO and ``IRQ_STATUS[9]`` when one is
+for it or when it finds the FIFO full as it moves. A lost record shows in
+``FAULT_OVERFLOW`` from the second cycle after the one it is lost in, so a
+read returns the records lost up to two cycles before it and the count
+restarts with those lost in the cycle before the read. ``IRQ_STATUS[8]`` is
+set when a record is written to the FIFO and ``IRQ_STATUS[9]`` when one is
 lost. The record causes are listed below.
 
 =====  ====================  =======================================  =============
