@@ -1514,6 +1514,22 @@ module mpsn_node_tb;
   time boundary_time[int];
   bit  boundary_ok  [int];
 
+  // Ring-side result cycle of the access in service, in which the record
+  // takes the result as pending, and the cycle of the last request commit
+  int  result_cycle;
+  int  commit_cycle;
+  bit  pending_last;
+
+  always @(negedge clk) begin
+    if (dut.u_ring.u_record.rsp_pend_q && !pending_last) begin
+      result_cycle = cycle - 1;
+    end
+    pending_last = dut.u_ring.u_record.rsp_pend_q;
+    if (dut.u_ring.commit_request_q) begin
+      commit_cycle = cycle;
+    end
+  end
+
   // One input byte, called in the cycle it is driven
   task automatic input_byte(byte_t b, int c);
     bit boundary;

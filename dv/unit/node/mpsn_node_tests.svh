@@ -2059,6 +2059,27 @@ endtask
 // an inserted FINAL may use
 localparam int InsertAfter = 10;
 
+// Input cycles from the completion cycle, in which the ring side hands a
+// final answer to insertion, to the first boundary an inserted FINAL may use
+localparam int InsertFromCompletion = 4;
+
+// Checks one insertion against the rule counted from its completion cycle
+task automatic check_from_result(string what, int used_cycle, int completion, inout int least,
+                                 inout int most);
+  check(used_cycle - completion >= InsertFromCompletion, $sformatf(
+        "%s: FINAL at a boundary %0d cycles after its completion cycle", what,
+        used_cycle - completion));
+  least = (used_cycle - completion < least) ? used_cycle - completion : least;
+  foreach (boundary_time[c]) begin
+    if ((c < used_cycle) && (c >= completion) && boundary_ok[c]) begin
+      check(c - completion < InsertFromCompletion, $sformatf(
+            "%s: boundary %0d cycles after the completion cycle passed over", what,
+            c - completion));
+      most = (c - completion > most) ? c - completion : most;
+    end
+  end
+endtask
+
 // One write at a time, each with its own access time and instrument clock
 // period, so the acknowledge falls at every offset from the boundaries. The
 // FINAL takes the first boundary with a good last header whose byte 0
@@ -2071,7 +2092,15 @@ task automatic test_insert_timing();
   int    mark;
   real   used_least;
   real   passed_most;
+  int    ring_least;
+  int    ring_most;
+  int    local_least;
+  int    local_most;
   sync_host(0, 7'd0, 7'd0, record);
+  ring_least  = NoLimit;
+  ring_most   = -1;
+  local_least = NoLimit;
+  local_most  = -1;
   used_least  = 1.0e6;
   passed_most = -1.0;
   for (int n = 0; n < 200; n++) begin
@@ -2098,6 +2127,8 @@ task automatic test_insert_timing();
     if (!o.inserted || !boundary_time.exists(used_cycle)) begin
       continue;
     end
+    check_from_result($sformatf("write %0d", n), used_cycle, result_cycle + 1, ring_least,
+                      ring_most);
     used = (real'(boundary_time[used_cycle]) - real'(ack_time)) / CorePeriod;
     used_least = (used < used_least) ? used : used_least;
     check(used >= InsertAfter, $sformatf(
@@ -2118,6 +2149,38 @@ task automatic test_insert_timing();
         "no FINAL used a boundary within a cycle of %0d core cycles", InsertAfter));
   check(passed_most > InsertAfter - 1, $sformatf(
         "no boundary within a cycle below %0d core cycles passed over", InsertAfter));
+  $display("NOTE    from the completion cycle: boundaries used from %0d cycles, passed over up to %0d",
+           ring_least, ring_most);
+  check(ring_least == InsertFromCompletion, $sformatf(
+        "no FINAL used a boundary %0d cycles after its completion cycle", InsertFromCompletion));
+  check(ring_most == InsertFromCompletion - 1, $sformatf(
+        "no boundary %0d cycles after the completion cycle passed over", InsertFromCompletion - 1));
+
+  // Node-local compare-and-writes, completed at their commit on the ring side
+  for (int n = 0; n < 40; n++) begin
+    int used_cycle;
+    drain_queued(rest);
+    repeat ($urandom_range(3, 1)) send(IdlePkt);
+    wait_drained(0);
+    boundary_time.delete();
+    boundary_ok.delete();
+    timing_on = 1'b1;
+    h = req_hdr(0, PktCas, 16'h8001, 1'b0, next_seq[0]);
+    next_seq[0]++;
+    mark = observed.size();
+    send_logged(h, 32'(n), 32'(n + 1));
+    expect_answer($sformatf("cas %0d", n), h, mark, 1'b1, NodeOk, 1'b0, 32'(n), 1'b1, o);
+    timing_on = 1'b0;
+    check(o.inserted, $sformatf("cas %0d: FINAL not inserted", n));
+    used_cycle = o.cycle - Latency;
+    check(boundary_time.exists(used_cycle), $sformatf("cas %0d: FINAL not at a boundary", n));
+    if (o.inserted && boundary_time.exists(used_cycle)) begin
+      check_from_result($sformatf("cas %0d", n), used_cycle, commit_cycle, local_least,
+                        local_most);
+    end
+  end
+  $display("NOTE    node-local FINALs: boundaries used from %0d cycles after the commit",
+           local_least);
   inst_half = InstPeriod / 2;
   ack_min   = 0;
   ack_max   = 3;
