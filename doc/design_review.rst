@@ -429,6 +429,67 @@ way, by a concrete failing case. They are listed below.
      - ``ring_bcast_wait_1`` and ``ring_bcast_wait_fail0`` (both failed on
        the earlier design), ``ring_bcast_absent_1`` and
        ``ring_bcast_short_1``
+   * - DR-44
+     - DELTA 1. (a) A long-held lock sees bad, good, bad at its phase. The
+       second bad ends a count of 1, so the lock fails and moves to any
+       phase holding one good header formed by the data, which a model of
+       the rule gave in 614 of 4,000 random streams. (b) Byte 8 of packet 4
+       is dropped. The failing lock at phase 5 moves to phase 3, which holds
+       one formed header and comes before phase 4 in byte order, so a FINAL
+       is inserted at a false boundary and the lock reaches phase 4 45 bytes
+       after the slip against 34.
+     - medium
+     - None in the delineator. DELTA keeps its range of 1 to 15, and the
+       specification states that DELTA 1 trusts a single good header and
+       that a move at the lock's own bad header takes the next ready phase
+       in byte order ("Delineation"). Both cases
+       are listed in the verification document, section Known Issues.
+     - ``delin_sweep_delta1`` and ``delin_sweep_slips`` (known-ci) cover
+       the class; neither case was run as given
+   * - DR-45
+     - DELTA 15. A bad header at a lock whose count is 15 was read as
+       ending a count of DELTA or less, making the lock failing, against the
+       rule that a single header error of a held lock never moves it.
+     - medium
+     - The specification's wording only. The delineator takes a count of 15
+       as held at every DELTA, and the rule now says that only a count that
+       did not hold the lock makes it failing ("Delineation").
+     - none
+   * - DR-46
+     - DELTA 2, a slip under load. Nodes A and B both have a FINAL waiting.
+       A inserts F1 at its now false boundary at the old phase, and B sees
+       F1 as a good header there and inserts F2. The receiver counts both as
+       good headers at the old phase and settles about 63 bytes after the
+       slip against 48.
+     - medium
+     - None, because a node cannot see the slip before its boundary. The
+       effect is stated ("Delineation") and listed
+       in the verification document, section Known Issues.
+     - none
+   * - DR-47
+     - The failing flag after a move or an entry to SYNC was not stated. At
+       DELTA 1 a lock that moves on the first good header of phase N either
+       stays there or moves on to a phase F whose payload forms a good header
+       seven bytes later.
+     - low
+     - The specification states that a move and an entry to SYNC clear the
+       flag, as the delineator does, so a new lock fails only at a bad
+       header of its own phase ("Delineation").
+     - none
+   * - DR-48
+     - The insertion boundary could not be predicted for results made on
+       the ring side (``BRIDGE_TIMEOUT`` on a stopped clock, ``INST_RESET``,
+       node-local compare-and-write FINALs and broadcast acknowledgements),
+       nor the start of ``INSERT_LIMIT``, nor the effect of a request of the
+       same host between decision and commit.
+     - low
+     - The rule counts from a completion cycle defined for every final
+       answer, and ``INSERT_LIMIT`` from the same cycle. The one-cycle
+       uncertainty of the crossing is stated for instrument results
+       ("Queue and insertion").
+     - ``node_insert_timing``, for instrument results and node-local
+       compare-and-writes, passed. ``BRIDGE_TIMEOUT``, ``INST_RESET`` and
+       the ``INSERT_LIMIT`` start are not timed by a test
 
 Wavelength-Lock Controller
 ==========================

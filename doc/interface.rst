@@ -331,14 +331,18 @@ rules below.
   ALPHA bad headers the delineator returns to HUNT (or PRESYNC), the
   counts of the other phases kept.
 * A lock whose phase has a count above DELTA, or of 15, is held. A bad
-  header at the locked phase that ends a count of DELTA or less, none
-  included, makes the lock failing, and it stays failing until the count of
-  its phase passes DELTA or reaches 15 again.
+  header at the locked phase that ends a count which did not hold the lock
+  (none included) makes the lock failing, so at DELTA 15 a count of 15
+  still holds it. The lock stays failing until the count of its phase holds
+  it again.
 * A failing lock moves to another phase whose count is at least DELTA. At
-  its own bad header it moves to the next such phase in byte order, and
-  otherwise at the first good header of another phase that leaves the count
-  of that phase at DELTA or more. A single header error of a held lock never
-  moves it, and where a move and ALPHA apply at once the move wins.
+  its own bad header it moves to the next such phase in byte order after its
+  own, whatever the counts, and otherwise at the first good header of
+  another phase that leaves the count of that phase at DELTA or more. A
+  single header error of a held lock never moves it, and where a move and
+  ALPHA apply at once the move wins.
+* A move and an entry to SYNC clear the failing flag, so a new lock becomes
+  failing only at a bad header of its own phase.
 * A lock move acts from the second byte after the HEC byte whose check
   moved it, and the byte between continues a packet of the old phase but
   starts none at either phase.
@@ -351,9 +355,17 @@ defaults). After a dropped or duplicated byte the same bound holds at DELTA
 2 and above. At DELTA 1 a held lock fails only at its second bad header
 after the slip, and the delineator is back within 34 bytes of the slip.
 Good headers that the data forms at a false phase can delay the return past
-these bounds. At DELTA 1 a single one can take or hold the lock, at DELTA 2
-one at the old phase just after a slip can hold it, and otherwise it takes
-a run of DELTA or more at one phase.
+these bounds. DELTA 1 trusts a single good header, so at DELTA 1 one header
+formed by the data can take or hold the lock, and a failing lock can move to
+its phase, ahead of the true phase, when that phase comes first in byte
+order. At DELTA 2 one formed at the old phase just after a slip can hold the
+lock, and otherwise it takes a run of DELTA or more at one phase.
+
+A node cannot see a slip upstream before the boundary it inserts at, so a
+FINAL that a node inserts at the old phase after a slip is a good header at
+that phase for every later node and for the receiver. Once DELTA-1 such
+insertions follow the slip, each one holds the old phase for about one more
+packet time, and the packet whose bytes it replaces is lost.
 
 A node forwards every byte in every state. It converts and answers requests
 only in SYNC, and inserts a packet only while the last header at the locked
@@ -578,11 +590,23 @@ Each host has one queue entry in the node. The bridge serves the entries
 one access at a time, oldest first. When an access completes the node sets
 the record done with the response and inserts a FINAL response, built with
 fresh check bytes, at the first packet boundary at the locked phase whose
-byte 0 reaches the node at least 10 core cycles after the acknowledge (the
-rising edge of ``inst_clk_i`` that samples ``inst_ack_i`` high), later while
-a request of the same host is between its decision and commit, and never at
-the boundary at which an insertion ends, even when the buffer has drained
-there.
+byte 0 reaches the node 4 or more core cycles after the completion cycle,
+and never at the boundary at which an insertion ends, even when the buffer
+has drained there. The completion cycle of a node-local compare-and-write,
+and of a broadcast acknowledgement that needs no instrument access, is the
+commit of its request. That of a bridge result (an instrument result,
+``BRIDGE_TIMEOUT`` or ``INST_RESET``) is the first core cycle after the
+bridge presents it in which the node makes no commit and no request of the
+same host is between its decision and commit. An ``INST_RESET`` given to an
+entry that finds the instrument domain down is presented in the cycle the
+entry reaches the bridge.
+
+An instrument result is presented four to five core cycles after the
+acknowledge (the rising edge of ``inst_clk_i`` that samples ``inst_ack_i``
+high), so the FINAL takes the first such boundary whose byte 0 reaches the
+node 10 or more core cycles after the acknowledge. A synchronizer that
+resolves late adds a cycle, so a boundary within one core cycle of that
+limit can be taken or passed over.
 
 A packet that arrives while a response is being inserted enters the 16-byte
 insertion buffer, which adds 16 cycles to the forwarding latency of every
@@ -592,8 +616,10 @@ response that reaches it with a good HEC and CRC-16, which restores the
 two-cycle path. The node's own PENDING answers count, and so does the packet
 pushed into the buffer by the insertion, so a host can see an inserted FINAL
 without the PENDING answer before it. While the buffer
-is occupied the node inserts nothing more. A response not inserted within
-``INSERT_LIMIT`` cycles of completing is dropped from the insertion path but
+is occupied the node inserts nothing more. A response not inserted at a boundary whose byte 0
+reaches the node within ``INSERT_LIMIT`` - 1 core cycles of its completion
+cycle is dropped from the insertion path (every response at a limit of 4 or
+less) but
 stays in the record, so a retry is answered from the cache. A newer
 response of a host replaces that host's response still waiting for
 insertion.

@@ -907,6 +907,30 @@ verification documents, section Known Issues.
        ``delin_sweep_slips``, worst 50 bytes, and met at DELTA 3 to 15 in
        that run. At DELTA 2 a good header that the data forms at the old
        phase just after a slip can also hold the lock past it. The test is of class known-ci.
+   * - Lock moves to a formed header at DELTA 1
+     - At DELTA 1 a failing lock moves at its own bad header to the next
+       phase in byte order with a count of 1, whatever the counts of the
+       others. A reasoned estimate from a model of the rule, not a
+       measurement of the design: a long-held lock that sees bad, good, bad
+       headers at its phase leaves the true phase in about 15 % of such
+       events, roughly 1.5 moves a second on a ring at a byte error rate of
+       1e-4. After a dropped byte the lock can move to a phase formed by the
+       payload before the true one, and a waiting FINAL is then inserted at
+       a false boundary, destroying a packet and the FINAL. A move to the
+       phase with the highest count would settle the example worked in
+       31 bytes rather than 45.
+   * - Insertions at the old phase after a slip
+     - A node cannot see a slip upstream before its boundary, so FINALs that
+       nodes insert at the old phase after a slip are good headers there and
+       delay the move. A reasoned estimate, not a measurement: at DELTA 2
+       with two nodes inserting, the receiver settles about 63 bytes after
+       the slip against 48. ``delin_sweep_slips`` drives no insertions.
+   * - Insertion timing of ring-side results
+     - ``node_insert_timing`` times the insertion point from the completion
+       cycle for instrument results and node-local compare-and-writes only.
+       ``BRIDGE_TIMEOUT``, ``INST_RESET`` and the start of ``INSERT_LIMIT``
+       follow the same completion cycle by the design's structure and are
+       not timed by a test.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet
