@@ -713,7 +713,10 @@ CRC-16 register, watches the instrument clock in the node bridge with a
 raise hold, keeps a broadcast waiting for a silent node until it is marked
 failed, holds a failing delineator lock with the lock moves at the node and
 the receiver, and counts a wavelength lock entered and lost in one operation
-as a loss of lock.
+as a loss of lock. To meet the clock in synthesis, the fault log registers
+its count of lost records before the overflow count adds it, each tag timer
+of the recovery manager holds the start and the length of its period, and
+the receiver steps its key register one payload byte at a time.
 
 On the final RTL the throughput (``make test-long TESTS=tb_throughput``),
 the error, paired-error, poll-timeout and resynchronization tests (``make
@@ -727,8 +730,7 @@ Controller Verification, section Targets. The synthesis, layout,
 equivalence and netlist figures of the network and the wavelength-lock
 controller in the table below were also measured on the final RTL, and each
 layout was signed off with each corner's Liberty files read alone
-(Marengo-PSN Layout Sign-off, section Corners). The full-size controller
-misses the clock in synthesis by 9.9 ps (Known Issues).
+(Marengo-PSN Layout Sign-off, section Corners).
 
 The following figures were not measured on the final RTL:
 
@@ -736,10 +738,10 @@ The following figures were not measured on the final RTL:
   cover points, formal proofs and mutants), from one run of ``.ci/run`` on
   a clean checkout with an empty HOME, which took 2,495 s on 8 cores with
   nothing else running
-* the layouts of the controller's seven host-side units
+* the layouts of the controller's host-side units other than the fault log
 
-The changes of the final RTL reach neither the host-side units nor the
-safety monitor and the converter sequencer, whose figures were measured on
+The changes of the final RTL reach neither these units nor the safety
+monitor and the converter sequencer, whose figures were measured on
 the release's RTL.
 
 .. list-table::
@@ -783,8 +785,7 @@ the release's RTL.
      - 15 of 15 killed
      - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
-     - ``mpsn_ctrl`` -9.9 ps, missed, two equal runs, ``mpsn_node``
-       +185.4 ps
+     - ``mpsn_ctrl`` +145.8 ps, two equal runs, ``mpsn_node`` +185.4 ps
      - +18.1 ps
      - +102.9 ps, two equal runs
      - +26.6 ps, five equal runs
@@ -792,7 +793,7 @@ the release's RTL.
      - every unit routed with no DRC and no negative slack and proved
        equal, the worst at setup +43.9/+245.1 ps (``mpsn_csr``) and hold
        +0.0/+0.0 ps (``mpsn_host_router``, ports wired through), the node
-       at setup +539.2/+973.3 ps and the ring controller at +239.3/+822.4
+       at setup +539.2/+973.3 ps and the ring controller at +357.6/+893.1
        ps
      - setup +127.2/+292.5 ps, hold +61.0/+16.3 ps, proved equal
      - setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, trip path 198.5 ps,
@@ -833,13 +834,6 @@ verification documents, section Known Issues.
    * - Layout of the whole controller
      - The controller is laid out unit by unit. Its top-level glue and the
        links between units are timed only by the unit budgets of the SDC.
-   * - Synthesis of the full-size controller
-     - ``make synth-mpsn_ctrl`` misses the 2222 ps clock by 9.9 ps, in two
-       equal runs, on a path of 35 levels from a ring controller's fault
-       record through the fault log's staging ranks and count of lost
-       records into its overflow count. The fault log's unit layout meets
-       its budgets at both corners, but the full-size netlist does not meet
-       the target (Marengo-PSN Layout Sign-off, section Synthesis).
    * - Latency check
      - TAP and sequencer completions are timed in directed tests without
        injected byte errors, because the random error tests drive APB
@@ -913,6 +907,30 @@ verification documents, section Known Issues.
        ``delin_sweep_slips``, worst 50 bytes, and met at DELTA 3 to 15 in
        that run. At DELTA 2 a good header that the data forms at the old
        phase just after a slip can also hold the lock past it. The test is of class known-ci.
+   * - Lock moves to a formed header at DELTA 1
+     - At DELTA 1 a failing lock moves at its own bad header to the next
+       phase in byte order with a count of 1, whatever the counts of the
+       others. A reasoned estimate from a model of the rule, not a
+       measurement of the design: a long-held lock that sees bad, good, bad
+       headers at its phase leaves the true phase in about 15 % of such
+       events, roughly 1.5 moves a second on a ring at a byte error rate of
+       1e-4. After a dropped byte the lock can move to a phase formed by the
+       payload before the true one, and a waiting FINAL is then inserted at
+       a false boundary, destroying a packet and the FINAL. A move to the
+       phase with the highest count would settle the example worked in
+       31 bytes rather than 45.
+   * - Insertions at the old phase after a slip
+     - A node cannot see a slip upstream before its boundary, so FINALs that
+       nodes insert at the old phase after a slip are good headers there and
+       delay the move. A reasoned estimate, not a measurement: at DELTA 2
+       with two nodes inserting, the receiver settles about 63 bytes after
+       the slip against 48. ``delin_sweep_slips`` drives no insertions.
+   * - Insertion timing of ring-side results
+     - ``node_insert_timing`` times the insertion point from the completion
+       cycle for instrument results and node-local compare-and-writes only.
+       ``BRIDGE_TIMEOUT``, ``INST_RESET`` and the start of ``INSERT_LIMIT``
+       follow the same completion cycle by the design's structure and are
+       not timed by a test.
    * - Marked packet split by an insertion
      - After a lock move in the middle of a conversion, a node can insert a
        response at the new phase inside the converted packet. The packet
@@ -921,10 +939,12 @@ verification documents, section Known Issues.
      - A packet cut by a core reset after byte 2 to 12 can still check good
        at its node and be applied with the bytes of its tail as data. After
        byte 5 to 12 this holds for one CRC-16 seed in 65,536, which is one
-       register address in 65,536 for given other fields, and after byte 2
-       to 4 for one value in 2^23 of the header bytes sent (Marengo-PSN
-       Interface Specification, section Cut Packets). These are the rates at
-       which any corrupted packet passes the checks, and the format cannot
-       remove them. No class of packets passes as a whole, as
-       ``pkt_check.py`` counts for every cut and ``node_reset_cut`` shows for
-       a write to the node.
+       register address in 65,536 for given other fields, after byte 2 for
+       one value in 2^20 of the header bytes of a class, and after byte 3 or
+       4 for one in 2^23 (Marengo-PSN Interface Specification, section Cut
+       Packets). These are the rates at which any corrupted packet passes the
+       checks, and the format cannot remove them. No class of packets passes
+       as a whole, as ``pkt_check.py`` counts for every cut and
+       ``node_reset_cut`` shows for a write to the node. A packet cut by a
+       reset of a node's ring side, whose zero bytes are followed by live
+       traffic, is not counted by ``pkt_check.py``.
