@@ -793,7 +793,7 @@ the release's RTL.
      - every unit routed with no DRC and no negative slack and proved
        equal, the worst at setup +43.9/+245.1 ps (``mpsn_csr``) and hold
        +0.0/+0.0 ps (``mpsn_host_router``, ports wired through), the node
-       at setup +539.2/+973.3 ps and the ring controller at +357.6/+893.1
+       at setup +539.2/+973.3 ps and the ring controller at +236.2/+838.5
        ps
      - setup +127.2/+292.5 ps, hold +61.0/+16.3 ps, proved equal
      - setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, trip path 198.5 ps,

@@ -269,7 +269,7 @@ The protocol models were run again in this release's last revision.
 | Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +145.8 ps worst setup slack, two equal runs | `make synth-mpsn_ctrl`, `make gl-ctrl` |
 | Synthesis of `mpsn_node`, slow corner | 2222 ps | +185.4 ps worst setup slack | `make synth-mpsn_node` |
 | Layout of the node, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +539.2/+973.3 ps, hold +23.0/+19.0 ps, crossings +1882.7/+2071.8 ps, routed netlist proved equal | `make pnr-unit-mpsn_node` |
-| Layout of one ring controller, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +357.6/+893.1 ps, hold +47.1/+16.5 ps, routed netlist proved equal | `make pnr-unit-mpsn_ring_ctrl` |
+| Layout of one ring controller, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +236.2/+838.5 ps, hold +55.4/+22.6 ps, routed netlist proved equal | `make pnr-unit-mpsn_ring_ctrl` |
 | Synthesized and routed node from unknown state, node test | outputs known from reset, test passes | passed on both netlists | `make pnr-gl-mpsn_node`, `make pnr-gl-routed-mpsn_node` |
 | Synthesized controller from unknown state, directed test | control outputs known from reset, test passes | passed, 32,135 cycles checked | `make gl-ctrl` |
 
