@@ -87,7 +87,8 @@ Receiver and engine
 -------------------
 
 The receiver delineates the stream with ``mpsn_delin``, checks the HEC and
-the CRC-16, descrambles the payload and compares each FINAL response with
+the CRC-16, descrambles the payload with a key register that is loaded at
+the HEC and makes eight steps for each payload byte, and compares each FINAL response with
 the entry of its tag in ``tag_view`` (type ``tag_view_t``), which the engine
 exports as registers. It passes to the engine only packets that pass both
 checks and match: a FINAL response of a waiting tag (``RxFinal``), a
@@ -140,14 +141,23 @@ waiting. The engine raises ``end_valid`` for every tag whose phase ends,
 whatever the cause, in the cycle the tag leaves the waiting state.
 
 A broadcast's sync phase that reaches its last deadline with its sync op
-sent ends the phase but not the request while the slot's count of
-unanswered sync phases to that node is below ``FAIL_LIMIT``. The tag is
-quarantined with its continuation, the timeout result goes to the recovery
-manager, and the broadcast moves to a free tag as the compare-and-write of
-an rmw does. The count restarts when the broadcast's next phase names
-another node. The next node to sync is held stale until every timeout
-result has reached the recovery manager and the failed map it may change
-has been seen, so a node marked failed by the last result is skipped.
+sent ends the phase but not the request while the count of unanswered sync
+phases to that node is below ``FAIL_LIMIT``. The tag is quarantined with its
+continuation, the timeout result goes to the recovery manager, and the
+broadcast moves to a free tag as the compare-and-write of an rmw does. The
+count restarts when the broadcast's next phase names another node. The next
+node to sync is held stale until every timeout result has reached the
+recovery manager and the failed map it may change has been seen, so a node
+marked failed by the last result is skipped.
+
+A ring has one broadcast in flight at a time, so the state of its sync stage
+is kept once per ring, beside the pair state, and not in the tag slots. It
+holds the count above with the node it counts, and the lowest node the
+stage may still sync. The admission of a broadcast sets that node to 0, the
+start of each sync phase to the phase's node, and it moves one node up when
+that node answers or is seen failed. Only nodes from there up are
+candidates, so a node whose failed mark is cleared behind the stage waits
+for the host's next broadcast.
 
 Ring controller ports
 ---------------------
@@ -192,10 +202,11 @@ uses reserved, owner and failed lookups taken a cycle ahead, and waits one
 cycle when a reserve grant, a host reset, a failed-mark clear or a timeout
 result may have changed them. The recovery manager scans the 16 tags in a read
 stage and a compare stage, so a deadline or a quarantine release acts 1 to
-16 cycles after its time. ``ATTEMPT_TIME`` and ``RETRY_LIMIT`` are taken per
-tag when it is allocated. The first slot of the transmitter starts two
-cycles after reset, and the flush after reset is requested in the second
-cycle after it.
+16 cycles after its time. Each tag holds the start and the length of its
+running attempt or quarantine, and the read stage adds the two for its due
+check. ``ATTEMPT_TIME`` and ``RETRY_LIMIT`` are taken per tag when it is
+allocated. The first slot of the transmitter starts two cycles after reset,
+and the flush after reset is requested in the second cycle after it.
 
 Host Ports
 ==========
@@ -227,7 +238,10 @@ source, through a register to its own staging queue of eight records in the
 fault log. A record takes the place given by its cause number, so records of
 one cycle enter together in cause order. Every cycle the oldest record of
 each queue moves to the 32-entry FIFO, up to four a cycle in ring order, so
-a burst on all four rings fills the FIFO in eight cycles.
+a burst on all four rings fills the FIFO in eight cycles. The number of
+records lost in a cycle is registered before the overflow count adds it, so
+a loss shows in ``FAULT_OVERFLOW`` two cycles later, and a read restarts the
+count with the registered number.
 
 The sequencer reads its list RAM one entry ahead into a three-slot prefetch,
 so it can issue one entry per cycle. A completion entry is reserved at
