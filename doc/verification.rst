@@ -42,13 +42,16 @@ Testbench               Tests                        Coverage
                                                      of the three reduced builds
 ``dv/unit/node``        ``node_*``                   the node against its own transaction model, every decision rule, records,
                                                      insertion and drain, broadcast, delineation, bridge timeout, stopped
-                                                     instrument clock, resets, counters at saturation, writes cut by a
-                                                     transmitter reset
+                                                     instrument clock with entries queued behind a held access, resets,
+                                                     counters at saturation, writes cut by a transmitter reset
 ``dv/unit/ring``        ``ring_*``                   the ring controller with behavioural nodes, every operation, errors,
                                                      late and unserved answers, fail-fast, reset, throughput on 64 nodes
 ``dv/unit/bridge``      ``bridge_*``                 the instrument bridge with a stoppable instrument clock and both resets,
                                                      the clock stopped at each step of the crossing and restarted around the
-                                                     timeout, and a 10 MHz instrument clock
+                                                     timeout, each reset alone before and after the answer to a stopped
+                                                     access and at a restart, an access held across a ring-side reset, a
+                                                     compare-and-write stopped between its read and write, and a 10 MHz
+                                                     instrument clock
 ``dv/unit/txrx``        ``txrx_*``                   transmitter to receiver through a corrupting ring, recovery manager
 ``dv/unit/delin``       ``delin_*``                  delineation from HUNT, garbage, slips, lock moves and non-default ALPHA, DELTA,
                                                      and sweeps of the resynchronization bound at every DELTA
@@ -257,6 +260,15 @@ the first three are named.
    * - ``c_bridge_abort_in_cas``
      - abort pending while a compare-and-write goes on from its read to its write
      - ``bridge_random_1``, ``bridge_random_2``
+   * - ``c_bridge_raise_held``
+     - a request ready to raise meets the raise hold (also DR-30)
+     - ``bridge_random_1``, ``bridge_random_2``, ``bridge_clock_stop`` and more
+   * - ``c_bridge_reset_hold_stopped``
+     - the raise hold set by a ring-side reset meets a stopped instrument clock (also DR-30)
+     - ``bridge_random_1``, ``bridge_random_2``, ``bridge_clock_stop`` and more
+   * - ``c_node_drop_behind_held``
+     - an access queued behind one that the bridge holds ends INST_RESET (also DR-33)
+     - ``node_clock_stop``, ``node_stop_queue``
    * - ``c_mark_bad_hec``
      - bad HEC of a converted request
      - ``tb_reset_core``, ``tb_integrity_write``, ``tb_integrity_read`` and more
@@ -710,7 +722,9 @@ are named with the ``a_`` and ``v_`` prefixes of the newer blocks, and every
 failed check of a testbench now ends its run at once. The final RTL of the
 release also scrambles the payload with a key register that steps as the
 CRC-16 register, watches the instrument clock in the node bridge with a
-raise hold, keeps a broadcast waiting for a silent node until it is marked
+raise hold that a ring-side reset also sets, ends the node's queued accesses
+behind a held one while the instrument domain is in reset, keeps a
+broadcast waiting for a silent node until it is marked
 failed, holds a failing delineator lock with the lock moves at the node and
 the receiver, and counts a wavelength lock entered and lost in one operation
 as a loss of lock. To meet the clock in synthesis, the fault log registers
@@ -739,6 +753,10 @@ The following figures were not measured on the final RTL:
   a clean checkout with an empty HOME, which took 2,495 s on 8 cores with
   nothing else running
 * the layouts of the controller's host-side units other than the fault log
+* the throughput, error, paired-error, poll-timeout and resynchronization
+  figures above, which were measured before the node's last changes, to
+  its raise hold and to queued accesses in reset (design review DR-30 and
+  DR-33)
 
 The changes of the final RTL reach neither these units nor the safety
 monitor and the converter sequencer, whose figures were measured on
@@ -785,7 +803,7 @@ the release's RTL.
      - 15 of 15 killed
      - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
-     - ``mpsn_ctrl`` +145.8 ps, two equal runs, ``mpsn_node`` +185.4 ps
+     - ``mpsn_ctrl`` +145.8 ps, two equal runs, ``mpsn_node`` +128.1 ps
      - +18.1 ps
      - +102.9 ps, two equal runs
      - +26.6 ps, five equal runs
@@ -793,7 +811,7 @@ the release's RTL.
      - every unit routed with no DRC and no negative slack and proved
        equal, the worst at setup +43.9/+245.1 ps (``mpsn_csr``) and hold
        +0.0/+0.0 ps (``mpsn_host_router``, ports wired through), the node
-       at setup +539.2/+973.3 ps and the ring controller at +236.2/+838.5
+       at setup +535.5/+972.2 ps and the ring controller at +236.2/+838.5
        ps
      - setup +127.2/+292.5 ps, hold +61.0/+16.3 ps, proved equal
      - setup +133.8/+297.8 ps, hold +56.7/+25.5 ps, trip path 198.5 ps,
@@ -893,6 +911,13 @@ verification documents, section Known Issues.
        of one cycle as well, in a run of a changed copy made as a probe.
        A hold that meets an instrument edge can leave the request flop
        metastable for part of a cycle, which no simulation shows.
+   * - Ring-side reset at a clock restart
+     - ``bridge_stop_reset`` reaches a ring-side reset that meets the first
+       edge of a restarted instrument clock by forcing the crossing's bits
+       other than the abort to arrive 2 ns late, within the one core cycle
+       that the constraints allow. The simulator resolves no synchronizer
+       late, so the same order of arrival caused by metastability is
+       covered only through this model.
    * - Resynchronization at DELTA 1
      - The requirement's DELTA+1 packet times after a garbage burst is
        missed at DELTA 1 in 12 of 6,000 bursts of ``delin_sweep_delta1``,
