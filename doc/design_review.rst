@@ -432,6 +432,22 @@ way, by a concrete failing case. They are listed below.
      - ``ring_bcast_wait_1`` and ``ring_bcast_wait_fail0`` (both failed on
        the earlier design), ``ring_bcast_absent_1`` and
        ``ring_bcast_short_1``
+   * - DR-29
+     - A window write of 0x0000_1234 to register 0x0022 of node 1 is cut by
+       a core reset after byte 7, and the ring carries zero bytes. The key's
+       first 16 bits were the CRC-16 state after header byte 4, so with plain
+       bytes 6 and 7 zero the CRC-16 returned to zero and stayed there over
+       the zero tail. The node applied 0x0000_03ED, and every read, sync op
+       and write below 0x1_0000 cut there checked good as a class.
+     - high
+     - The key register steps as the CRC-16 register, so over zero plain
+       bytes it holds the CRC-16 state, which never reaches zero from a
+       nonzero seed. A cut packet now checks good only at the rate of any
+       corrupted packet, given per cut position and class ("Packet Format",
+       Cut Packets), and the residual is listed under Known Issues.
+     - ``pkt_check.py`` (exact counts per cut, class and tail),
+       ``node_reset_cut`` and ``tb_reset_cut_write`` (all three failed on
+       the earlier design)
    * - DR-30
      - A write is handed over and the instrument clock stops before its
        raise. The timeout meets the stopped clock and the write ends
@@ -582,7 +598,54 @@ way, by a concrete failing case. They are listed below.
      - ``ring_bcast_count_1``, which lowers the count in the second sync
        phase to the silent node and raises it for a node that applied a
        broadcast and then missed 127 (passed on the earlier design)
-   * - DR-44
+   * - DR-38
+     - ``inst_clk_i`` stops 20 core cycles after a write of host 0 reaches
+       node 1, before ``inst_req_o`` rises, with no reset on either side.
+       The bridge had no watch of the instrument clock, so its link stayed
+       up and the abort at the bridge timeout waited for an instrument
+       side that could not answer. The write got no FINAL, host 0 could not
+       reach the node, and ``NODE_STATUS[5]`` stayed clear until the clock
+       returned.
+     - high
+     - The ring side counts core cycles without an instrument edge and
+       takes the clock as stopped after 48, which it reports within 64
+       cycles. At the bridge timeout on a stopped clock it asserts a raise
+       hold that reaches the instrument side as an asynchronous clear, and
+       answers ``BRIDGE_TIMEOUT`` itself unless the access was raised
+       ("Instrument Bridge", Stopped instrument clock).
+     - ``bridge_clock_stop``, ``node_clock_stop`` and
+       ``tb_clock_stop_queued`` (all three failed on the earlier design),
+       ``tb_clock_stop_raised``
+   * - DR-39
+     - The lock of a node in SYNC moves at DELTA 1 onto a phase one byte
+       later after a duplicated byte. ``a_decision_at_hec`` failed on legal
+       input, and in the cycle of a move the delineator's byte index still
+       counted from the old lock, so a FINAL waiting for insertion was
+       inserted at the old phase's boundary inside an idle of the new phase,
+       and a conversion could start there as well.
+     - high
+     - The node starts no packet on the byte after the HEC whose check moved
+       the lock, and counts the new phase from the byte after that. The
+       receiver ends the old packet in the move cycle and lets a new one
+       start. The assertion allows the move cycle ("Delineation").
+     - ``node_move_later``, ``node_move_insert`` and ``txrx_move_start``
+       (all three failed on the earlier design)
+   * - DR-40
+     - A garbage burst ends and a payload forms one good header at the old
+       phase. The lock moved only after two bad headers in a row, so that
+       header reset the count, and the specification had been eased to
+       allow one more packet time for each such header, with no cap, and
+       DELTA+2 packet times at DELTA 1.
+     - medium
+     - A bad header that ends a run of DELTA or fewer good headers marks the
+       lock failing, and a failing lock moves at its own bad header or at a
+       good header of a phase at DELTA. The requirement's DELTA+1 packet
+       times is checked with no added time. It is met at DELTA 2 to 15 and
+       missed at DELTA 1 (Known Issues), where one good header that the
+       data forms is enough to take the lock.
+     - ``delin_sweep_bursts`` (failed on the earlier design),
+       ``delin_sweep_delta1`` and ``delin_sweep_slips`` (known issues)
+   * - DR-41
      - DELTA 1. (a) A long-held lock sees bad, good, bad at its phase. The
        second bad ends a count of 1, so the lock fails and moves to any
        phase holding one good header formed by the data, which a model of
@@ -599,7 +662,7 @@ way, by a concrete failing case. They are listed below.
        are listed in the verification document, section Known Issues.
      - ``delin_sweep_delta1`` and ``delin_sweep_slips`` (known-ci) cover
        the class; neither case was run as given
-   * - DR-45
+   * - DR-42
      - DELTA 15. A bad header at a lock whose count is 15 was read as
        ending a count of DELTA or less, making the lock failing, against the
        rule that a single header error of a held lock never moves it.
@@ -608,7 +671,7 @@ way, by a concrete failing case. They are listed below.
        as held at every DELTA, and the rule now says that only a count that
        did not hold the lock makes it failing ("Delineation").
      - none
-   * - DR-46
+   * - DR-43
      - DELTA 2, a slip under load. Nodes A and B both have a FINAL waiting.
        A inserts F1 at its now false boundary at the old phase, and B sees
        F1 as a good header there and inserts F2. The receiver counts both as
@@ -619,7 +682,7 @@ way, by a concrete failing case. They are listed below.
        effect is stated ("Delineation") and listed
        in the verification document, section Known Issues.
      - none
-   * - DR-47
+   * - DR-44
      - The failing flag after a move or an entry to SYNC was not stated. At
        DELTA 1 a lock that moves on the first good header of phase N either
        stays there or moves on to a phase F whose payload forms a good header
@@ -629,7 +692,7 @@ way, by a concrete failing case. They are listed below.
        flag, as the delineator does, so a new lock fails only at a bad
        header of its own phase ("Delineation").
      - none
-   * - DR-48
+   * - DR-45
      - The insertion boundary could not be predicted for results made on
        the ring side (``BRIDGE_TIMEOUT`` on a stopped clock, ``INST_RESET``,
        node-local compare-and-write FINALs and broadcast acknowledgements),
