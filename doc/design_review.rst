@@ -297,7 +297,10 @@ Later Changes
 =============
 
 Changes to the architecture after the review were worked through the same
-way, by a concrete failing case. They are listed below.
+way, by a concrete failing case. The changes made for DR-28, DR-29 and
+DR-38 to DR-40 were then reviewed again by reviewers who had no part in
+them and had only the requirements and the specification. Their findings
+are DR-30 to DR-37 and DR-41 to DR-45. The rows are listed below.
 
 .. list-table::
    :header-rows: 1
