@@ -803,7 +803,7 @@ the release's RTL.
      - 15 of 15 killed
      - 13 of 15 killed, M77 and M82 proved equivalent
    * - Synthesis, slow corner, 2222 ps (``make synth``)
-     - ``mpsn_ctrl`` +145.8 ps, two equal runs, ``mpsn_node`` +128.1 ps
+     - ``mpsn_ctrl`` +169.6 ps, two equal runs, ``mpsn_node`` +128.1 ps
      - +18.1 ps
      - +102.9 ps, two equal runs
      - +26.6 ps, five equal runs

@@ -266,7 +266,7 @@ The protocol models were run again in this release's last revision.
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
-| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +145.8 ps worst setup slack, two equal runs | `make synth-mpsn_ctrl`, `make gl-ctrl` |
+| Full-size synthesis of `mpsn_ctrl`, slow corner | 2222 ps | +169.6 ps worst setup slack, two equal runs | `make synth-mpsn_ctrl`, `make gl-ctrl` |
 | Synthesis of `mpsn_node`, slow corner | 2222 ps | +128.1 ps worst setup slack | `make synth-mpsn_node` |
 | Layout of the node, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +535.5/+972.2 ps, hold +23.5/+13.4 ps, crossings +1872.0/+2066.7 ps, routed netlist proved equal | `make pnr-unit-mpsn_node` |
 | Layout of one ring controller, WC and BC | every net routed, no DRC, no negative slack | 0 DRC, 0 unrouted, setup +236.2/+838.5 ps, hold +55.4/+22.6 ps, routed netlist proved equal | `make pnr-unit-mpsn_ring_ctrl` |
