@@ -388,7 +388,7 @@ the first three are named.
      - ``ring_m8_send_at_end``
 
 
-No point of the network is waived, and all 86 are hit. The rows of
+No point of the network is waived, and all 89 are hit. The rows of
 ``cover_waivers.txt`` are points of the wavelength-lock controller, listed
 in its verification document. ``tb_not_sent_ring_down`` reaches ``c_dr11_not_sent_ring_down`` by
 holding three tags unsent with ``IDLE_MIN`` 1 while garbage into the
@@ -746,21 +746,17 @@ controller in the table below were also measured on the final RTL, and each
 layout was signed off with each corner's Liberty files read alone
 (Marengo-PSN Layout Sign-off, section Corners).
 
-The following figures were not measured on the final RTL:
-
-* the CI rows of the table below (tests, lint and elaboration, coverage,
-  cover points, formal proofs and mutants), from one run of ``.ci/run`` on
-  a clean checkout with an empty HOME, which took 2,495 s on 8 cores with
-  nothing else running
-* the layouts of the controller's host-side units other than the fault log
-* the throughput, error, paired-error, poll-timeout and resynchronization
-  figures above, which were measured before the node's last changes, to
-  its raise hold and to queued accesses in reset (design review DR-30 and
-  DR-33)
-
-The changes of the final RTL reach neither these units nor the safety
-monitor and the converter sequencer, whose figures were measured on
-the release's RTL.
+The CI rows of the table below (tests, lint and elaboration, coverage,
+cover points, formal proofs and mutants) come from one run of ``.ci/run``
+on a clean checkout of the final RTL with an empty HOME, which took 2,364 s
+on 8 cores, with the controller's netlist test and a throughput run beside
+it for part of that time. The error, paired-error, poll-timeout and
+resynchronization figures were read from the logs of that run, and the
+throughput was measured on the final RTL by a run of its own. The layouts
+of the controller's host-side units other than the fault log were not made
+again, because the changes of the final RTL do not reach them. Their RTL,
+like that of the safety monitor and the converter sequencer, is the
+release's.
 
 .. list-table::
    :header-rows: 1
@@ -772,8 +768,9 @@ the release's RTL.
      - Safety monitor
      - Converter sequencer
    * - CI tests (``make test``)
-     - 148 passed
-     - 64 passed
+     - 170 passed, 2 known issues (``delin_sweep_delta1``,
+       ``delin_sweep_slips``)
+     - 67 passed
      - 64 passed
      - 69 passed
    * - Lint and elaboration (``make lint``, ``make elab``)
@@ -782,13 +779,13 @@ the release's RTL.
      - 3 builds clean (1, 16 and 64 lasers)
      - 4 builds clean (default, smallest, largest, macros)
    * - Line and branch coverage (``make coverage``)
-     - 98.6 % of lines, 97.3 % of branches
+     - 98.6 % of lines, 97.5 % of branches
      - 98.6 % of lines, 97.6 % of branches
      - 99.8 % of lines, 99.0 % of branches
      - 100.0 % of lines, 100.0 % of branches, 11 points excluded with
        their reasons
    * - Cover points (``make coverage``)
-     - 86 of 86 hit
+     - 89 of 89 hit
      - 129 of 130 hit, 1 waived
      - 45 of 45 hit
      - 82 of 82 hit

@@ -228,9 +228,9 @@ make -j2 --output-sync=target coverage lint test elab mutants formal
 The command runs line and branch coverage with the test plan's cover points
 beside lint on every build, the unit and top-level tests, the elaboration
 check, the mutants and the formal proofs of the four blocks, two targets
-at a time. On a clean checkout with an empty HOME it took 42 minutes
-(2,495 s) on 8 cores with nothing else running, within the CI target of 45
-minutes. It needs about 16 GB of memory. Other targets: `make model` (protocol models), `make test-long`
+at a time. On a clean checkout with an empty HOME it took 39 minutes
+(2,364 s) on 8 cores, with a gate-level test and a throughput run beside it
+for part of that time, within the CI target of 45 minutes. It needs about 16 GB of memory. Other targets: `make model` (protocol models), `make test-long`
 (long tests, throughput), `make synth` (full-size synthesis), `make gl-ctrl`,
 `make gl-wlock`, `make gl-lsafe` and `make gl-adcseq` (tests on the
 synthesized controller, wavelength-lock controller, safety monitor and
@@ -242,14 +242,10 @@ flow in `syn/README.rst`.
 ## Measured results
 
 The figures below were measured by the make target named beside each.
-Targets are those of the requirements. The throughput, error, paired-error,
-poll-timeout and resynchronization figures, the synthesis, layout and
-netlist-test figures and the figures of the wavelength-lock controller's
-target tests were measured on the final RTL of this release. The following
-were not: the test counts, coverage, cover points, formal proofs and mutants
-of the four blocks, and the layouts of the controller's host-side units
-other than the fault log, which the changes of the final RTL do not reach.
-The protocol models were run again in this release's last revision.
+Targets are those of the requirements. Every figure was measured on the
+final RTL of this release, apart from the layouts of the controller's
+host-side units other than the fault log, whose RTL the final changes do
+not reach (`syn/README.rst`).
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -260,9 +256,9 @@ The protocol models were run again in this release's last revision.
 | Back in SYNC after a garbage burst, DELTA 1 | DELTA+1 packet times (32 bytes) | missed in 12 of 6,000 bursts, worst 41 bytes | `make test TESTS=delin_sweep_delta1` |
 | Back in SYNC after a dropped or duplicated byte | none in the requirements | DELTA 3 to 15 within DELTA+1 packet times in 900 slips at each DELTA, worst 16 x DELTA + 7 bytes; past the specified bound in 19 of 900 slips at DELTA 1 (34 bytes), worst 50 bytes, and in 1 of 900 at DELTA 2, worst 50 bytes | `make test TESTS=delin_sweep_slips` |
 | Poll timeout | no earlier than programmed, at most one interval late | none early; 0.27 to 0.97 ticks late at `TICK_DIV` 37 to 1,000, counted from the first read, and 12 cycles late at `TICK_DIV` 3, counted from the push | `make test TESTS=tb_poll_timeout` |
-| Unit and top-level tests of the four blocks | all pass | 345 passed, 0 failed (148 of the network, 64 of the wavelength-lock controller, 64 of the safety monitor, 69 of the converter sequencer) | `make test` |
-| Line and branch coverage of the RTL | 90 % | 98.9 % of lines, 97.9 % of branches of the four blocks (network 98.6 % and 97.3 %), every exclusion with a reason | `make coverage` |
-| Cover points of the test plan | every point hit or waived with a reason | all 86 hit | `make coverage` |
+| Unit and top-level tests of the four blocks | all pass | 370 passed, 0 failed, 2 known issues (170 and the 2 known of the network, 67 of the wavelength-lock controller, 64 of the safety monitor, 69 of the converter sequencer) | `make test` |
+| Line and branch coverage of the RTL | 90 % | 98.9 % of lines, 98.0 % of branches of the four blocks (network 98.6 % and 97.5 %), every exclusion with a reason | `make coverage` |
+| Cover points of the test plan | every point hit or waived with a reason | all 89 hit | `make coverage` |
 | Formal proofs | all proved | 5 unbounded proofs in 7 tasks (the FIFO's at three depths) and 5 cover tasks pass, the node's exactly-once rule among them | `make formal` |
 | Mutants | all killed, at most two waived | 29 of 30 killed, 1 waived | `make mutants` |
 | Protocol models | no error | 5 checks pass, 8 findings reproduced with their fix off | `make model` |
